@@ -1,0 +1,1371 @@
+Slope-HN interface
+==================
+
+Slope-HN is the coherent home node and memory-side cache for four CPU
+clusters and four IO-coherent AXI4 masters. It keeps a snoop filter, a
+system-level cache (SLC) at the point of coherence and a TDMA admission
+schedule, and it reaches DRAM through one AXI4 master. This document gives
+everything that can be seen at the pins and in the registers. A testbench and
+a reference model can be written from it alone. The latency bound is derived
+in `Latency bound <latency.rst>`_, and `Architecture <architecture.rst>`_
+describes how the block works inside.
+
+Everything runs on one clock, ``clk_i`` (about 64 MHz). Cache lines are 64
+bytes, physical addresses are 40 bits and every data path is 128 bits, so a
+line is four beats. Beat ``b`` of a line carries bytes ``16b`` to ``16b+15``.
+A line address (``line``) is address bits 39 to 6.
+
+Builds and parameters
+---------------------
+
+There are two top levels built from the same units. ``slh_hn_top`` is the
+coherent home node. ``slh_pool_top`` has eight AXI4 slave ports and no
+cluster ports, snoop filter or snoop engine, and it pools memory between
+non-coherent masters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Parameter
+     - Full size
+     - Layout size
+     - Notes
+   * - ``SlcKib``
+     - 128
+     - 32
+     - SLC capacity in KiB, 8 ways, 64-byte lines, two banks
+   * - ``FilterEntries``
+     - 4096
+     - 1024
+     - Snoop filter entries, 8 ways. ``slh_hn_top`` only.
+
+The SLC has ``SlcKib * 1024 / 512`` sets (256 or 64) and the filter has
+``FilterEntries / 8`` sets (512 or 128). No other value of either parameter
+is supported.
+
+Requesters
+----------
+
+Every source of transactions has a fixed requester number. The number is
+used in the schedule table, in the region host masks and in the monitors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - ``slh_hn_top``
+     - ``slh_pool_top``
+   * - 0 to 3
+     - Cluster ports 0 to 3
+     - AXI ports 0 to 3
+   * - 4 to 7
+     - AXI ports 0 to 3
+     - AXI ports 4 to 7
+   * - 8
+     - Maintenance engine
+     - Maintenance engine
+
+Top-level ports of ``slh_hn_top``
+---------------------------------
+
+Array ports are indexed by cluster number or AXI port number. The payload
+types are packed structs whose layouts follow in `Payload layouts`_. Every
+input is sampled on the rising edge of ``clk_i``.
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 10 55
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active-low asynchronous reset of the block and of every interface
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+Cluster ports
+~~~~~~~~~~~~~
+
+Each cluster port has six channels. A channel is a valid bit and a payload.
+None of them has a ready. The receiver of a credited channel returns credits
+as single-cycle pulses, and a channel without credit is always accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 16 50
+
+   * - Port
+     - Dir
+     - Type, per cluster
+     - Description
+   * - ``cluster_req_valid_i``
+     - in
+     - 1 bit
+     - Request valid (credited)
+   * - ``cluster_req_i``
+     - in
+     - ``cluster_req_t``
+     - Request
+   * - ``cluster_req_credit_o``
+     - out
+     - 1 bit
+     - One pulse returns one request credit
+   * - ``cluster_rsp_valid_i``
+     - in
+     - 1 bit
+     - Snoop response or CompAck valid (no credit)
+   * - ``cluster_rsp_i``
+     - in
+     - ``cluster_rsp_t``
+     - Snoop response or CompAck
+   * - ``cluster_dat_valid_i``
+     - in
+     - 1 bit
+     - Data beat valid (write-back data credited per line, snoop data
+       without credit)
+   * - ``cluster_dat_i``
+     - in
+     - ``cluster_dat_t``
+     - Data beat
+   * - ``cluster_dat_credit_o``
+     - out
+     - 1 bit
+     - One pulse returns one write-back line credit
+   * - ``home_snp_valid_o``
+     - out
+     - 1 bit
+     - Snoop valid (no credit, the cluster takes every snoop)
+   * - ``home_snp_o``
+     - out
+     - ``home_snp_t``
+     - Snoop
+   * - ``home_rsp_valid_o``
+     - out
+     - 1 bit
+     - Dataless response valid (credited by the cluster)
+   * - ``home_rsp_o``
+     - out
+     - ``home_rsp_t``
+     - Dataless response
+   * - ``home_rsp_credit_i``
+     - in
+     - 1 bit
+     - One pulse grants one response credit
+   * - ``home_dat_valid_o``
+     - out
+     - 1 bit
+     - Read data beat valid (credited by the cluster per line)
+   * - ``home_dat_o``
+     - out
+     - ``home_dat_t``
+     - Read data beat
+   * - ``home_dat_credit_i``
+     - in
+     - 1 bit
+     - One pulse grants room for one four-beat line
+
+AXI4 slave ports
+~~~~~~~~~~~~~~~~
+
+``slh_hn_top`` has four AXI4 slave ports (``NumHnIoPorts``). Each signal is
+an array indexed by port, with the AXI handshake on every channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 16 50
+
+   * - Port
+     - Dir
+     - Type, per port
+     - Description
+   * - ``io_aw_valid_i``, ``io_aw_ready_o``, ``io_aw_i``
+     - in, out, in
+     - ``axi_ax_t``
+     - Write address
+   * - ``io_w_valid_i``, ``io_w_ready_o``, ``io_w_i``
+     - in, out, in
+     - ``axi_w_t``
+     - Write data
+   * - ``io_b_valid_o``, ``io_b_ready_i``, ``io_b_o``
+     - out, in, out
+     - ``axi_b_t``
+     - Write response
+   * - ``io_ar_valid_i``, ``io_ar_ready_o``, ``io_ar_i``
+     - in, out, in
+     - ``axi_ax_t``
+     - Read address
+   * - ``io_r_valid_o``, ``io_r_ready_i``, ``io_r_o``
+     - out, in, out
+     - ``axi_r_t``
+     - Read data
+
+DRAM master
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 16 30
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``dram_aw_valid_o``, ``dram_aw_ready_i``, ``dram_aw_o``
+     - out, in, out
+     - ``dram_ax_t``
+     - Write address
+   * - ``dram_w_valid_o``, ``dram_w_ready_i``, ``dram_w_o``
+     - out, in, out
+     - ``axi_w_t``
+     - Write data
+   * - ``dram_b_valid_i``, ``dram_b_ready_o``, ``dram_b_i``
+     - in, out, in
+     - ``dram_b_t``
+     - Write response
+   * - ``dram_ar_valid_o``, ``dram_ar_ready_i``, ``dram_ar_o``
+     - out, in, out
+     - ``dram_ax_t``
+     - Read address
+   * - ``dram_r_valid_i``, ``dram_r_ready_o``, ``dram_r_i``
+     - in, out, in
+     - ``dram_r_t``
+     - Read data
+
+APB4 slave
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 10 50
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``apb_psel_i``
+     - in
+     - 1
+     - Select
+   * - ``apb_penable_i``
+     - in
+     - 1
+     - Access phase
+   * - ``apb_pwrite_i``
+     - in
+     - 1
+     - Write
+   * - ``apb_paddr_i``
+     - in
+     - 16
+     - Byte address
+   * - ``apb_pwdata_i``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb_i``
+     - in
+     - 4
+     - Write byte strobes
+   * - ``apb_pprot_i``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_prdata_o``
+     - out
+     - 32
+     - Read data
+   * - ``apb_pready_o``
+     - out
+     - 1
+     - Always 1, no wait states
+   * - ``apb_pslverr_o``
+     - out
+     - 1
+     - Error for an unmapped address
+
+Top-level ports of ``slh_pool_top``
+-----------------------------------
+
+``slh_pool_top`` has ``clk_i``, ``rst_ni``, ``irq_o``, the DRAM master and
+the APB slave exactly as above. It has no cluster ports, and its ``io_*``
+arrays have eight entries (``NumPoolIoPorts``), where AXI port ``p`` is
+requester ``p``. Its only size parameter is ``SlcKib``. The snoopable
+attribute is ignored in the pool build and every access behaves as a
+non-snoopable one.
+
+Payload layouts
+---------------
+
+Packed structs put their first field in the most significant bits. Line
+addresses (``line``) are 34 bits, transaction tags (``txn_id``) 6 bits and
+snoop identifiers 5 bits.
+
+.. list-table:: ``cluster_req_t`` (44 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Encoding
+   * - 43:40
+     - ``opcode``
+     - ``req_opcode_e``
+   * - 39:34
+     - ``txn_id``
+     - Cluster's tag, unique among its transactions in flight
+   * - 33:0
+     - ``line``
+     - Line address
+
+.. list-table:: ``cluster_rsp_t`` (12 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Encoding
+   * - 11
+     - ``kind``
+     - 0 snoop response, 1 CompAck
+   * - 10:5
+     - ``id``
+     - Snoop identifier in bits 4:0 (bit 5 is 0), or the ``txn_id`` that
+       CompAck acknowledges
+   * - 4:2
+     - ``state``
+     - Cluster state after the snoop (``cache_state_e``), 0 for CompAck
+   * - 1
+     - ``data``
+     - 1 when the response comes with four data beats
+   * - 0
+     - ``pass_dirty``
+     - 1 when the data is dirty and responsibility for it passes to the home
+
+.. list-table:: ``cluster_dat_t`` (137 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Encoding
+   * - 136
+     - ``kind``
+     - 0 write-back data, 1 snoop data
+   * - 135:130
+     - ``id``
+     - ``txn_id`` of the write-back, or the snoop identifier in bits 4:0
+   * - 129:128
+     - ``beat``
+     - Beat number, 0 to 3
+   * - 127:0
+     - ``data``
+     - Beat data
+
+.. list-table:: ``home_snp_t`` (41 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Encoding
+   * - 40:39
+     - ``opcode``
+     - ``snp_opcode_e``
+   * - 38:34
+     - ``id``
+     - Snoop identifier, echoed by the cluster
+   * - 33:0
+     - ``line``
+     - Line address
+
+.. list-table:: ``home_rsp_t`` (11 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Encoding
+   * - 10:5
+     - ``txn_id``
+     - Tag of the request being answered
+   * - 4:2
+     - ``state``
+     - Granted state (``cache_state_e``)
+   * - 1:0
+     - ``err``
+     - ``resp_err_e``
+
+.. list-table:: ``home_dat_t`` (141 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Encoding
+   * - 140:135
+     - ``txn_id``
+     - Tag of the request being answered
+   * - 134:132
+     - ``state``
+     - Granted state, the same on all four beats
+   * - 131:130
+     - ``err``
+     - ``resp_err_e``, always ``ErrOkay`` (errors use ``home_rsp``)
+   * - 129:128
+     - ``beat``
+     - Beat number, 0 to 3
+   * - 127:0
+     - ``data``
+     - Beat data
+
+.. list-table:: ``axi_ax_t`` (72 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Use
+   * - 71:66
+     - ``id``
+     - AxID
+   * - 65:26
+     - ``addr``
+     - AxADDR
+   * - 25:18
+     - ``len``
+     - AxLEN
+   * - 17:15
+     - ``size``
+     - AxSIZE
+   * - 14:13
+     - ``burst``
+     - 0 FIXED, 1 INCR, 2 WRAP
+   * - 12
+     - ``lock``
+     - Ignored, exclusive accesses are plain accesses answered with OKAY
+   * - 11:8
+     - ``cache``
+     - AxCACHE, bit 1 (modifiable) is part of the snoopable attribute
+   * - 7:5
+     - ``prot``
+     - Ignored
+   * - 4:1
+     - ``qos``
+     - Ignored
+   * - 0
+     - ``user``
+     - AxUSER, bit 0 is the snoop bit
+
+.. list-table:: ``axi_w_t`` (145 bits), also used by the DRAM master
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Use
+   * - 144:17
+     - ``data``
+     - WDATA
+   * - 16:1
+     - ``strb``
+     - WSTRB
+   * - 0
+     - ``last``
+     - WLAST
+
+.. list-table:: ``axi_b_t`` (8 bits) and ``axi_r_t`` (137 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Use
+   * - B 7:2, R 136:131
+     - ``id``
+     - BID, RID
+   * - R 130:3
+     - ``data``
+     - RDATA
+   * - B 1:0, R 2:1
+     - ``resp``
+     - 0 OKAY, 2 SLVERR, 3 DECERR
+   * - R 0
+     - ``last``
+     - RLAST
+
+.. list-table:: ``dram_ax_t`` (64 bits), ``dram_b_t`` (6 bits) and ``dram_r_t`` (135 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Use
+   * - AX 63:60, B 5:2, R 134:131
+     - ``id``
+     - AxID, BID, RID (4 bits)
+   * - AX 59:20
+     - ``addr``
+     - Line-aligned address
+   * - AX 19:12
+     - ``len``
+     - Always 3 (four beats)
+   * - AX 11:9
+     - ``size``
+     - Always 4 (16 bytes)
+   * - AX 8:7
+     - ``burst``
+     - Always 1 (INCR)
+   * - AX 6:3, AX 2:0
+     - ``cache``, ``prot``
+     - Constant values, which the controller may ignore
+   * - R 130:3
+     - ``data``
+     - RDATA
+   * - B 1:0, R 2:1
+     - ``resp``
+     - OKAY, or SLVERR or DECERR for an error
+   * - R 0
+     - ``last``
+     - RLAST
+
+Encodings
+---------
+
+.. list-table:: ``cache_state_e``
+   :header-rows: 1
+
+   * - Value
+     - State
+     - Meaning
+   * - 0
+     - ``StateI``
+     - Invalid
+   * - 1
+     - ``StateSC``
+     - Shared clean
+   * - 2
+     - ``StateUC``
+     - Unique clean
+   * - 3
+     - ``StateSD``
+     - Shared dirty (owner of the dirty data)
+   * - 4
+     - ``StateUD``
+     - Unique dirty
+   * - 5
+     - ``StateUCE``
+     - Unique clean empty, ownership without data for a full-line write
+
+.. list-table:: ``req_opcode_e``
+   :header-rows: 1
+
+   * - Value
+     - Request
+     - Value
+     - Request
+   * - 0
+     - ``ReqReadShared``
+     - 6
+     - ``ReqEvict``
+   * - 1
+     - ``ReqReadUnique``
+     - 7
+     - ``ReqCleanShared``
+   * - 2
+     - ``ReqCleanUnique``
+     - 8
+     - ``ReqCleanInvalid``
+   * - 3
+     - ``ReqMakeUnique``
+     - 9
+     - ``ReqMakeInvalid``
+   * - 4
+     - ``ReqWriteBackFull``
+     - 10
+     - ``ReqCleanOuter`` (clean to outer cache)
+   * - 5
+     - ``ReqWriteCleanFull``
+     - 11
+     - ``ReqCleanPhysical`` (clean to physical storage)
+
+Opcodes 12 to 15 are illegal. Snoop opcodes (``snp_opcode_e``) are 0
+``SnpShared``, 1 ``SnpUnique`` and 2 ``SnpCleanInvalid``.
+
+.. list-table:: ``resp_err_e``
+   :header-rows: 1
+
+   * - Value
+     - Name
+     - Cause
+     - AXI response
+   * - 0
+     - ``ErrOkay``
+     - No error
+     - OKAY
+   * - 1
+     - ``ErrData``
+     - DRAM read error
+     - SLVERR
+   * - 2
+     - ``ErrNonData``
+     - Requester not in the region's host mask, snoop timeout, illegal
+       opcode, or (AXI only) a burst that crosses a line
+     - SLVERR
+   * - 3
+     - ``ErrDecode``
+     - Address in no enabled region
+     - DECERR
+
+Reset and initialization
+------------------------
+
+``rst_ni`` resets the whole block, and the block has one clock domain, so
+there is no partial reset. It is also the reset of every interface. The
+clusters, the AXI masters and the DRAM controller must be reset with it,
+because a burst or a credit that survives on one side only would be taken as
+part of the next one. Assertion is asynchronous and release is synchronized
+inside the block.
+
+A reset discards every transaction in flight, the SLC contents (dirty lines
+included), the snoop filter, all credits and the schedule, region and
+control registers. DRAM keeps the writes it had completed. After a reset in
+mid-traffic the testbench must treat every line that had a write in flight,
+or was dirty in a cluster or in the SLC, as unknown.
+
+After reset the block walks the filter and SLC tag arrays to clear them, one
+set per cycle, with both arrays walked in parallel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Filter sets
+     - SLC sets
+     - Walk (cycles)
+   * - hn, full size
+     - 512
+     - 256
+     - 512
+   * - hn, layout size
+     - 128
+     - 64
+     - 128
+   * - pool, 128 KiB
+     - none
+     - 256
+     - 256
+   * - pool, 32 KiB
+     - none
+     - 64
+     - 64
+
+``STATUS.init_done`` is set at most 8 cycles after the walk, counted from the
+first rising edge of ``clk_i`` with ``rst_ni`` high. Until it is set, no
+``cluster_req_credit_o`` or ``cluster_dat_credit_o`` pulse is given, every
+``io_*_ready_o`` is low, and no valid output is asserted. The first credit
+pulses and readies come in the cycle ``init_done`` is set or later. After
+initialization each cluster port returns four request credits and two
+write-back line credits. The APB slave is usable from the first cycle after
+reset, and an APB transfer whose setup phase falls in that cycle completes
+normally.
+
+The slot counter starts at slot 0 when the reset is released and runs
+during the walk. Software can read the current slot and the frame parity in
+``STATUS``.
+
+Cluster protocol
+----------------
+
+Credits
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 18 38
+
+   * - Channel
+     - Credit from
+     - Initial credits
+     - Notes
+   * - Request (cluster to home)
+     - Home
+     - 0, then 4 pulses after init
+     - One credit per request. The credit comes back when the request
+       leaves the admission queue.
+   * - Write-back data (cluster to home)
+     - Home
+     - 0, then 2 pulses after init
+     - One credit per line. The credit comes back when the line buffer is
+       freed.
+   * - Snoop data (cluster to home)
+     - None
+     - none
+     - Always accepted
+   * - Response (cluster to home)
+     - None
+     - none
+     - Snoop responses and CompAck, always accepted
+   * - Snoop (home to cluster)
+     - None
+     - none
+     - The cluster must take a snoop in any cycle
+   * - Response (home to cluster)
+     - Cluster
+     - 0, the cluster grants up to 15
+     - One credit per dataless response
+   * - Data (home to cluster)
+     - Cluster
+     - 0, the cluster grants up to 15
+     - One credit per four-beat line
+
+Every credit pulse is worth one, and the cluster may grant credits at any
+time after reset. The home holds a request until it has the response room
+the request may need, so a cluster that grants no home credits only delays
+its own requests. The home reserves one response credit and one data credit
+for ReadShared, ReadUnique, CleanUnique and MakeUnique, and one response
+credit for every other request. The unused part is released when the
+transaction completes.
+
+Requests and write-back data
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request takes one request credit. WriteBackFull and WriteCleanFull also take
+one write-back line credit, and their four data beats (``kind`` 0, ``id`` =
+``txn_id``) follow the request, or start in the same cycle. The beats of a
+transfer are sent in order 0 to 3. Idle cycles between them are allowed, but
+no other transfer on the data channel, snoop data included, is placed between
+the first and the last beat of a transfer.
+
+A cluster keeps at most one transaction per line in flight. A transaction is
+in flight from its request until its response, and for requests that take
+CompAck until the CompAck is sent. After a WriteBackFull or WriteCleanFull
+the cluster issues no new request to that line until the write-back's
+response has arrived.
+
+Responses and CompAck
+~~~~~~~~~~~~~~~~~~~~~
+
+A successful ReadShared or ReadUnique, and a CleanUnique that is turned into
+a ReadUnique (see below), is answered with four ``home_dat`` beats carrying
+the granted state. Every other request, and every read that ends with an
+error, is answered with one ``home_rsp``. An error response carries state I
+and no data. A response that grants nothing (WriteBackFull, WriteCleanFull,
+Evict and the clean operations) carries state I, and the cluster keeps the
+state given in `Request classes`_. The home sends the four beats of a line in
+order and does not interleave two lines on one port, but it may leave idle
+cycles between beats.
+
+The cluster sends CompAck (``kind`` 1, ``id`` = ``txn_id``) for every
+response to ReadShared, ReadUnique, CleanUnique and MakeUnique, error or
+not, at most 8 cycles (``COMPACK_TIMEOUT``) after the last response beat.
+The home sends that cluster no snoop for the line before the CompAck
+arrives. A CompAck that is late is logged, raises ``IRQ_STATUS[1]``, and the
+line is released as if it had come. A late CompAck is then dropped.
+
+Snoops and snoop responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A snoop carries a 5-bit identifier, which is the tracker entry in bits 4:1
+and 1 in bit 0 for a back-invalidation. A cluster can see up to 32 snoops
+outstanding and must accept a snoop in every cycle. It answers each snoop
+with one response (``kind`` 0, ``id`` = snoop identifier) and, when ``data``
+is 1, four snoop data beats (``kind`` 1, same identifier). The data beats may
+come before, with or after the response.
+
+.. list-table:: Snoop responses by cluster state
+   :header-rows: 1
+
+   * - State before
+     - SnpShared
+     - SnpUnique
+     - SnpCleanInvalid
+   * - UD
+     - SD, data
+     - I, data, dirty
+     - I, data, dirty
+   * - SD
+     - SD, data
+     - I, data, dirty
+     - I, data, dirty
+   * - UC
+     - SC, data
+     - I, data
+     - I, no data
+   * - SC
+     - SC, no data
+     - I, no data
+     - I, no data
+   * - UCE
+     - I, no data
+     - I, no data
+     - I, no data
+   * - I
+     - I, no data
+     - I, no data
+     - I, no data
+
+"Dirty" means ``pass_dirty`` = 1. Data sent without it is clean, and the
+owner keeps responsibility for dirty data after SnpShared.
+
+While a WriteBackFull or WriteCleanFull of a line is in flight, the cluster
+answers every snoop of that line without data, whatever its state, and
+moves to the state in the table. Its port supplies the data instead (see
+`Write-back crossing`_).
+
+The snoop contract is 24 cycles (``SNOOP_TIMEOUT``). If the snoop is on
+``home_snp_valid_o`` in cycle ``t``, the response and its last data beat must
+be on the cluster's channels no later than cycle ``t + 24``, measured at the
+pins. When a snoop crosses a write-back, the write-back's last data beat
+must also arrive by then.
+
+Write-back crossing
+~~~~~~~~~~~~~~~~~~~
+
+The cluster port checks every snoop response without data against the
+write-backs (WriteBackFull and WriteCleanFull) of that cluster that it still
+holds, counting one whose data beats are still arriving. A write-back stays
+checkable until the tracker reads its line. The cluster must send the
+write-back request no later than the snoop response that answers a snoop of
+the line without data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Snoop answered without data
+     - Port holds a write-back of the line
+     - Outcome
+   * - SnpUnique or SnpCleanInvalid
+     - yes
+     - The port holds the response until all four beats are buffered, then
+       sends it on with data and ``pass_dirty`` = 1. The write-back is
+       superseded. It later completes with a normal response, writes
+       nothing and changes no filter state.
+   * - SnpShared
+     - yes
+     - The port sends a copy of the line as clean data. The write-back stays
+       live and later writes the SLC.
+   * - any
+     - no
+     - The response passes unchanged.
+
+For example, cluster 0 holds L as UD with value v1 and sends WriteBackFull.
+Before it is admitted, cluster 1's ReadUnique of L sends SnpUnique to cluster
+0, which answers "I, no data". Cluster 0's port turns this into "I, data,
+dirty" with v1, so cluster 1 receives v1 as UD. The write-back then
+completes without writing v1 over anything cluster 1 has done since.
+
+Request classes
+~~~~~~~~~~~~~~~
+
+The filter holds, per line, a presence bit per cluster and an optional owner
+(the one cluster that may hold it UD, SD, UC or UCE). Only the owner answers
+a snoop with data. "Others" means every present cluster except the
+requester. The filter column gives the state written at lookup. The granted
+state is decided at lookup from the filter, so it does not depend on the
+snoop answers except where the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 17 18 20 30
+
+   * - Request
+     - Snoops sent
+     - Data source
+     - Requester gets
+     - Filter after
+   * - ReadShared
+     - SnpShared to the owner
+     - Owner, else SLC, else DRAM
+     - UC if no other cluster is present, else SC
+     - Requester added. Owner kept, or the requester when it gets UC.
+   * - ReadUnique
+     - SnpUnique to others
+     - Owner, else SLC, else DRAM
+     - UD if dirty data was passed, else UC
+     - Requester only, as owner
+   * - CleanUnique, requester present
+     - SnpCleanInvalid to others
+     - None. Dirty snoop data is written into the SLC.
+     - UD if it was the owner (it held SD), else UC. Dataless.
+     - Requester only, as owner
+   * - CleanUnique, requester not present
+     - As ReadUnique
+     - As ReadUnique
+     - As ReadUnique, with four data beats
+     - As ReadUnique
+   * - MakeUnique
+     - SnpCleanInvalid to others
+     - None. Dirty snoop data is written into the SLC.
+     - UCE, dataless
+     - Requester only, as owner
+   * - WriteBackFull
+     - None
+     - Port buffer into the SLC
+     - I
+     - Requester removed. Owner cleared only if it is the requester.
+   * - WriteCleanFull
+     - None
+     - Port buffer into the SLC
+     - Keeps UC or SC
+     - Unchanged
+   * - Evict
+     - None
+     - None
+     - I
+     - Requester removed. Owner cleared only if it is the requester.
+   * - Superseded write-back
+     - None
+     - None
+     - Unchanged
+     - Unchanged
+   * - CleanShared, clean to outer cache
+     - SnpCleanInvalid to the owner if it is not the requester
+     - Dirty snoop data into the SLC
+     - Unchanged
+     - Owner cleared and removed
+   * - Clean to physical storage
+     - SnpCleanInvalid to the owner if it is not the requester
+     - Dirty snoop data into the SLC, then the SLC line to DRAM
+     - Unchanged
+     - Owner cleared and removed
+   * - CleanInvalid
+     - SnpCleanInvalid to others
+     - Dirty snoop data into the SLC
+     - Unchanged (I)
+     - Entry invalidated
+   * - MakeInvalid
+     - SnpCleanInvalid to others
+     - Dirty snoop data dropped
+     - Unchanged (I)
+     - Entry invalidated
+   * - Illegal opcode
+     - None
+     - None
+     - ``ErrNonData``
+     - Unchanged
+
+A MakeUnique is issued only from I, SC or UC, never from SD or UD. The clean
+operations are issued only from I or SC, and CleanInvalid and MakeInvalid
+only from I. A requester is "present" when its filter presence bit is set.
+A CleanUnique whose requester lost its copy (to another cluster's
+invalidation or to a back-invalidation) is therefore answered with data.
+
+A unique grant (UC, UD or UCE) is sent only after every snoop of the
+transaction has been answered. A grant of SC can be sent as soon as its data
+source is known. CleanShared and clean to outer cache complete when the SLC
+write is done. Clean to physical storage also writes the SLC line to DRAM
+and marks it clean, and its response waits for the DRAM write response.
+When the line is dirty in a cluster and in the SLC, the cluster data is
+merged into the SLC first and exactly one DRAM write follows. The clean
+operations are specified here but are built in the second release.
+
+Private regions
+~~~~~~~~~~~~~~~
+
+In a private region (``REGION_CTRL.shareable`` = 0) the filter is neither
+read nor written and no snoop is sent. ReadShared and ReadUnique get UC with
+data from the SLC or DRAM, CleanUnique gets UC, MakeUnique gets UCE, and
+write-backs write the SLC. Software must not let two clusters share lines in
+a private region, because nothing keeps their copies coherent.
+
+Snoop timeout
+~~~~~~~~~~~~~
+
+When a cluster misses the snoop contract, the home logs the cluster, line
+and snoop identifier, sets ``IRQ_STATUS[0]`` and finishes the round without
+that cluster.
+
+* The requester gets an error (``ErrNonData``, no data, no unique grant).
+  An AXI requester gets SLVERR, and an AXI write that times out writes
+  nothing.
+* Dirty data that did arrive in time is written into the SLC (or to DRAM)
+  before the line is released.
+* The filter is rewritten. Presence becomes the late clusters, the clusters
+  that kept a copy, and the requester if it held the line before. The owner
+  becomes the requester if it was the owner before, else the old owner if
+  it was late, else nobody.
+* The pair (cluster, snoop identifier) is quarantined until the late
+  response arrives, which is logged and dropped. A later round that would
+  use a quarantined pair toward that cluster finishes at once as timed out,
+  and the cluster does not see that snoop.
+
+A back-invalidation that times out is logged as a lost line.
+
+Back-invalidation
+~~~~~~~~~~~~~~~~~
+
+When a cluster read must allocate a filter entry in a full set, the filter
+evicts a line that has no transaction waiting on it and sends
+SnpCleanInvalid to every cluster present for it. Dirty data from the
+back-invalidation is written into the SLC if the line is there, else to
+DRAM. The requester's own response does not wait for the back-invalidation.
+A back-invalidation uses snoop identifier bit 0 = 1 and the same contract
+as any snoop.
+
+AXI4 IO ports
+-------------
+
+Every AXI port accepts up to 16 outstanding transactions, reads and writes
+together, counted from the AW or AR handshake to the B handshake or the last
+R beat. With 16 outstanding it holds ``io_aw_ready_o`` and ``io_ar_ready_o``
+low. The port may hold ``io_w_ready_o`` low until it has accepted the AW of
+the burst.
+
+This release supports single-line bursts only. A burst is single-line when
+every byte it addresses (with WRAP wrapping and FIXED repeating its address)
+lies in one 64-byte aligned line. Any burst type and size is accepted on
+that condition. A write merges its beats into the line with their strobes,
+where a later beat overrides an earlier one on the same byte. A burst that
+crosses a line boundary gets SLVERR on every R beat, or one SLVERR B after
+all its W beats, with no side effect. It still keeps AXI order within its
+ID.
+
+A transaction is snoopable when ``AxUSER[0]`` and ``AxCACHE[1]`` are both
+set and its region is shareable. In the pool build nothing is snoopable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 22 30
+
+   * - Access
+     - Snoops sent
+     - Data
+     - Filter after
+   * - Snoopable read
+     - SnpShared to the owner
+     - Owner, else SLC, else DRAM
+     - Unchanged
+   * - Snoopable full-line write
+     - SnpCleanInvalid to all present clusters
+     - New line into the SLC, dirty snoop data dropped
+     - Entry invalidated
+   * - Snoopable partial write
+     - SnpCleanInvalid to all present clusters
+     - Strobed bytes merged into the current line (from the owner, else SLC,
+       else DRAM), written into the SLC
+     - Entry invalidated
+   * - Non-snoopable read or write
+     - None
+     - SLC, else DRAM
+     - Not read or written
+
+A write is full-line when its strobes together cover all 64 bytes of the
+line. A write with no strobe set is a partial write that changes no byte.
+Non-snoopable accesses do not see dirty data in cluster caches and do not
+invalidate cluster copies, so software must clean or invalidate those lines
+itself.
+
+Responses keep AXI order within an ID, and different IDs may complete in any
+order. Read data of different IDs may be interleaved beat by beat. A write
+is answered once its line is in the SLC or in the memory write queue, so a
+later DRAM write error is reported through ``IRQ_STATUS[2]`` and the log, not
+on B.
+
+.. list-table:: Error responses
+   :header-rows: 1
+
+   * - Cause
+     - Response
+   * - Address in no enabled region
+     - DECERR
+   * - Requester not in the region's host mask
+     - SLVERR
+   * - DRAM read error
+     - SLVERR
+   * - Snoop timeout
+     - SLVERR
+   * - Burst crossing a line
+     - SLVERR
+
+An error read returns ``len + 1`` beats, all with the error response and
+with undefined data. An error write changes nothing in memory.
+
+DRAM master
+-----------
+
+Every DRAM burst is one line: INCR, four beats of 16 bytes, line aligned.
+Reads use the tracker entry as ARID, so up to 16 reads can be outstanding
+with different IDs. Every write uses AWID 0, so the controller applies them
+in order. Write strobes may be partial and the controller must honour them.
+Once the init walk is done the home keeps ``dram_r_ready_o`` and
+``dram_b_ready_o`` high.
+
+The design assumes that every read completes (last R beat) within 40 cycles
+of the first cycle of its ARVALID, and that every write response arrives
+within 40 cycles of the first cycle of its AWVALID. The testbench DRAM keeps
+that limit. If the controller is slower, every result is still correct, but
+the latency bounds no longer hold and the write queue can fill. A full write
+queue stalls the SLC victim path, and with it the transactions that need a
+victim.
+
+A read of a line that has a write queued toward DRAM, or waiting in the SLC
+victim buffer, is served from there and issues no AR. A DRAM read error
+(SLVERR or DECERR) gives the requester ``ErrData`` or SLVERR and leaves no
+copy in the SLC. A DRAM write error is logged with its address and sets
+``IRQ_STATUS[2]``.
+
+Admission and regions
+---------------------
+
+Schedule
+~~~~~~~~
+
+The schedule has 32 slots of 8 cycles, so a frame is 256 cycles. Each slot
+of the active table names one requester, or 15 for idle. A value that names
+no requester of the build is treated as idle. At the first cycle of a slot,
+the slot owner is admitted if it is eligible. Otherwise the slot is
+reclaimed and a round-robin arbiter admits one eligible requester. Exactly
+one transaction is admitted per slot at most.
+
+A requester is eligible when its oldest pending request is complete (write
+data is in the port and the response room is reserved) and it has a free
+tracker entry of the right kind. Tracker entries are partitioned as below.
+For its own slot a requester counts only its reserved entries, and for a
+reclaimed slot it may also use the shared pool.
+
+.. list-table:: Tracker entries
+   :header-rows: 1
+
+   * - Build
+     - Reserved
+     - Shared pool
+   * - hn
+     - Cluster ``c``: entries 2c and 2c+1. AXI port ``p``: entry 8+p.
+       Maintenance: entry 12.
+     - 13 to 15
+   * - pool
+     - AXI port ``p``: entry p. Maintenance: entry 8.
+     - 9 to 15
+
+An entry is busy from admission until its transaction retires. It retires
+after its last response beat, its CompAck (or CompAck timeout), its
+back-invalidation, the return of any DRAM read it issued, and for clean to
+physical storage the DRAM write response.
+
+.. list-table:: Reset schedule tables
+   :header-rows: 1
+
+   * - Build
+     - Slot owners
+   * - hn
+     - Cluster ``c`` owns slots 2c, 2c+8, 2c+16 and 2c+24. AXI port ``p``
+       (requester 4+p) owns slots 2p+1, 2p+9, 2p+17 and 2p+25, except that
+       slot 31 belongs to the maintenance engine.
+   * - pool
+     - Slot ``s`` belongs to AXI port ``s mod 8``, except that slot 31
+       belongs to the maintenance engine.
+
+Software writes the shadow table and sets ``SWAP``. The active table is
+replaced at the next frame boundary (the first cycle of slot 0), and the
+admission decided in that cycle already uses the new table. Transactions
+admitted before are not affected.
+
+Regions
+~~~~~~~
+
+The region lookup follows admission. A region matches an address when it is
+enabled and ``base <= addr[39:12] <= limit``. The lowest-numbered match
+wins. An address in no region is answered with ``ErrDecode`` (DECERR). A
+requester outside the winning region's host mask is answered with
+``ErrNonData`` (SLVERR). Both have no side effect. All regions are disabled
+after reset, so every access fails until software programs a region. A
+transaction keeps the attributes of its lookup, and a region written while
+transactions are in flight affects only later admissions. Because a region
+is written in several registers, software disables it while changing it.
+
+The way mask limits the SLC ways a fill of that region may use. Best-effort
+regions (time critical = 0) also may not fill the ways in ``LOCKED_WAYS``.
+When no allowed way is free of pending work, the access does not allocate.
+A read then returns without filling, and a write goes to DRAM.
+
+Register map
+------------
+
+Registers are 32 bits at word-aligned byte addresses, and writes honour
+``apb_pstrb_i``. Writes to RO registers are ignored without error, and the
+reserved ranges read as zero and ignore writes. Every other address gives
+PSLVERR, including an address that is not word aligned and offsets 0x14 to
+0x1C within each region block. Unused bits read as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 9 53
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x534C4801
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [0] build (0 hn, 1 pool), [15:8] SLC size in KiB / 4 (32 or 8),
+       [31:16] filter entries / 64 (64 or 16, 0 in the pool build)
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - [0] init done, [1] swap pending, [12:8] current slot, [16] frame
+       parity (toggles at every frame boundary)
+   * - 0x00C
+     - ``SWAP``
+     - W1S
+     - [0] write 1 to swap the tables at the next frame boundary, reads 1
+       while pending
+   * - 0x010
+     - ``LOCKED_WAYS``
+     - RW
+     - [7:0] SLC ways locked against best-effort fills, reset 0
+   * - 0x014
+     - ``SNOOP_TIMEOUT``
+     - RW
+     - [7:0] snoop contract in cycles, reset 24
+   * - 0x018
+     - ``COMPACK_TIMEOUT``
+     - RW
+     - [7:0] CompAck contract in cycles, reset 8
+   * - 0x01C
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] snoop timeout, [1] CompAck timeout, [2] DRAM write error, [3] DRAM
+       read error
+   * - 0x020
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``IRQ_STATUS``, reset 0
+   * - 0x100 + 4s
+     - ``SHADOW_SLOT[s]``, s = 0 to 31
+     - RW
+     - [3:0] owner (requester 0 to 8, 15 idle), reset to the reset table
+   * - 0x200 + 4s
+     - ``ACTIVE_SLOT[s]``
+     - RO
+     - [3:0] owner, reset to the reset table
+   * - 0x400 + 0x20r
+     - ``REGION_CTRL[r]``, r = 0 to 15
+     - RW
+     - [0] enable, [1] shareable, [2] time critical, [15:8] SLC way mask,
+       [24:16] host mask (bit = requester), reset 0
+   * - 0x404 + 0x20r
+     - ``REGION_BASE_LO[r]``
+     - RW
+     - [31:12] base address bits 31:12
+   * - 0x408 + 0x20r
+     - ``REGION_BASE_HI[r]``
+     - RW
+     - [7:0] base address bits 39:32
+   * - 0x40C + 0x20r
+     - ``REGION_LIMIT_LO[r]``
+     - RW
+     - [31:12] limit address bits 31:12, the last 4 KiB granule of the region
+   * - 0x410 + 0x20r
+     - ``REGION_LIMIT_HI[r]``
+     - RW
+     - [7:0] limit address bits 39:32
+   * - 0x800 to 0x8FF
+     - Monitors
+     - reserved
+     - Per requester ``r`` at 0x800 + 0x10r: ``MAX_LATENCY``, ``BOUND``,
+       ``OVER_COUNT``. Event counters from 0x8A0. Read as zero in this
+       release.
+   * - 0xA00 to 0xAFF
+     - Logs
+     - reserved
+     - Snoop timeout, CompAck timeout, lost line and DRAM error logs. Read as
+       zero in this release.
+   * - 0xC00 to 0xCFF
+     - Maintenance
+     - reserved
+     - Maintenance engine commands. Read as zero in this release.
+
+``IRQ_STATUS`` bits are set by their events whatever ``IRQ_ENABLE`` holds,
+and an event in the same cycle as a clearing write wins.
+
+Where requests meet
+-------------------
+
+The tracker is the point of serialization. Transactions to the same line
+execute one after another in admission order, and each one sees the
+complete effect of the one before. The table lists every place where two
+requests can meet on one address or resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Two requesters, same line
+     - Serialized in admission order. The second starts when the first has
+       sent its last response beat, received its CompAck and finished its
+       SLC writes.
+   * - One cluster, same line
+     - Not allowed. A cluster keeps one transaction per line in flight and
+       waits for a write-back's response before a new request to the line.
+   * - One AXI port, a second piece to a line it already has in the tracker
+     - The piece waits in the port until the first finishes with the line.
+       Later pieces of that port wait behind it, because a port admits in
+       order.
+   * - One AXI port, two IDs, same address
+     - Order free. The testbench must accept either order.
+   * - One AXI port, a read and a write to the same address in flight
+     - Order free, as AXI has no order between its read and write channels.
+   * - Snoop meets a buffered write-back of the line
+     - As in `Write-back crossing`_. An invalidating snoop takes the data
+       and supersedes the write-back. SnpShared gets a clean copy and the
+       write-back stays live.
+   * - Superseded write-back reaches the tracker
+     - Completes with a normal response, writes nothing, changes no filter
+       state. In particular it does not clear the new owner.
+   * - Evict after another cluster took ownership
+     - Presence of the evicting cluster is removed, the new owner is kept.
+   * - Back-invalidation and a transaction waiting on the victim line
+     - Cannot happen, because a line with a waiting transaction is never
+       chosen as the victim.
+   * - Back-invalidation and a later request to the victim line
+     - The request is serialized after the back-invalidation and sees the
+       line invalidated in every cluster, with any dirty data in the SLC or
+       DRAM.
+   * - Back-invalidation of a sharer that has a CleanUnique queued
+     - The CleanUnique finds its requester not present and is answered as
+       a ReadUnique, with data.
+   * - Invalidating snoop of a cluster that has a CleanUnique queued
+     - Same as above. The cluster answers the snoop from its state and then
+       receives data for its CleanUnique.
+   * - Full-line IO write to a line held UD
+     - The cluster is sent SnpCleanInvalid and its dirty data is dropped.
+       The line ends with the IO data in the SLC and no cluster copy.
+   * - Partial IO write to a line held UD
+     - The strobed bytes are merged over the cluster's dirty data, and the
+       result is written into the SLC.
+   * - Snoopable IO read of a line held UD
+     - The cluster moves to SD and the IO read returns its data.
+   * - Read of a line with a DRAM write queued or in the victim buffer
+     - Served from the queued data, so it sees the write.
+   * - Clean to physical storage of a line dirty in a cluster and the SLC
+     - The cluster data is merged into the SLC, then exactly one DRAM write
+       follows. The response comes after its write response.
+   * - Request after a clean to physical storage on the same line
+     - It proceeds once the line is in the write queue, before the DRAM
+       write response. A later read sees the latest data.
+   * - Table swap with transactions in flight
+     - Admitted transactions are not affected. The new table applies from
+       the next slot 0.
+   * - Region or ``LOCKED_WAYS`` write with transactions in flight
+     - Admitted transactions keep their attributes. Later lookups and
+       fills use the new values.
+   * - Cluster late on a snoop, then a new request to that line
+     - The late cluster stays present and owner. A new round that needs
+       the quarantined (cluster, identifier) pair times out at once, so
+       the new request also gets an error until the late response arrives.
+   * - Non-snoopable access to a line cached in a cluster
+     - No snoop. The access sees the SLC or DRAM copy only.
+   * - Two slots contended by the same requesters
+     - One admission per slot. A slot owner that is eligible at slot start
+       is always admitted.
