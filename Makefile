@@ -1,0 +1,114 @@
+# Slope-HN checks. Tool command lines are in tools/tools.mk.
+
+BUILD_DIR ?= build
+PYTHON    ?= python3
+JOBS      ?= $(shell nproc)
+TESTS     ?=
+TEST_LIST ?= dv/tests/list.txt
+PDK_ROOT  ?= /opt/pdk
+
+include tools/tools.mk
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+# Shipped builds and their tops
+BUILDS   := hn pool
+TOP_hn   := slh_hn_top
+TOP_pool := slh_pool_top
+
+PRESENT_BUILDS := $(foreach build,$(BUILDS),$(if $(wildcard rtl/$(build).f),$(build)))
+MISSING_BUILDS := $(filter-out $(PRESENT_BUILDS),$(BUILDS))
+
+# Common primitives, each linted on its own with default parameters
+COMMON_TOPS := $(basename $(notdir $(wildcard rtl/common/*.sv)))
+
+LINT_WAIVERS := rtl/lint/waivers.vlt
+SLANG_FLAGS  := -q -Wextra -Werror
+
+# Single-port macro models of the kit, for the synthesis lint with macros
+SRAM_MODEL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+SRAM_MODELS    := $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral_bm_bist.v) \
+                  $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_*x*_bm_bist.v)
+
+MODELS       := $(wildcard model/*.m)
+MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
+MODEL_LIMIT  := 300
+
+.PHONY: all lint lint-common elab elab-common elab-check-models test model tool-versions
+all: lint elab test
+
+# Fail when a file list names a file that does not exist
+define check_list
+for file in $$(sed -e 's@//.*@@' -e 's@#.*@@' $(1) | grep -vE '^\s*([-+]|$$)'); do \
+  if [ ! -f "$$file" ]; then echo "ERROR: $(1) lists $$file, which does not exist"; exit 1; fi; \
+done
+endef
+
+define note_missing_builds
+$(foreach build,$(MISSING_BUILDS),echo "NOTE: rtl/$(build).f does not exist yet, so $(1) skipped the $(build) build";)
+endef
+
+# Lint: Verilator and slang on each build and on the common primitives
+lint: $(addprefix lint-,$(PRESENT_BUILDS)) lint-common
+	@$(call note_missing_builds,lint)
+
+lint-%:
+	@$(call check_list,rtl/$*.f)
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module $(TOP_$*)
+	slang $(SLANG_FLAGS) -f rtl/$*.f --top $(TOP_$*)
+
+lint-common:
+	@$(call check_list,rtl/common.f)
+	@for top in $(COMMON_TOPS); do \
+	  echo "lint $$top"; \
+	  verilator --lint-only -Wall --quiet $(LINT_WAIVERS) -f rtl/common.f --top-module $$top; \
+	  slang $(SLANG_FLAGS) -f rtl/common.f --top $$top; \
+	done
+
+# Elaboration: synthesis reads each build with the macro tiling on
+elab: $(addprefix elab-,$(PRESENT_BUILDS)) elab-common
+	@$(call note_missing_builds,elab)
+
+elab-check-models:
+	@if [ -z "$(SRAM_MODELS)" ]; then echo "ERROR: no macro models in $(SRAM_MODEL_DIR)"; exit 1; fi
+
+elab-%: elab-check-models
+	@$(call check_list,rtl/$*.f)
+	@mkdir -p $(BUILD_DIR)/elab/$*
+	$(call synth_lint,$(TOP_$*),+define+SLH_IHP_SRAM -f rtl/$*.f,$(SRAM_MODELS),$(BUILD_DIR)/elab/$*/)
+
+elab-common: elab-check-models
+	@$(call check_list,rtl/common.f)
+	@for top in $(COMMON_TOPS); do \
+	  echo "elab $$top"; \
+	  mkdir -p $(BUILD_DIR)/elab/common/$$top; \
+	  $(call synth_lint,$$top,+define+SLH_IHP_SRAM -f rtl/common.f,$(SRAM_MODELS),$(BUILD_DIR)/elab/common/$$top/); \
+	done
+
+# Tests: every line of the test list, or TESTS=name,name
+test:
+	$(PYTHON) dv/run_test.py --list $(TEST_LIST) --build-dir $(BUILD_DIR)/test \
+	  --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS)) \
+	  --sim-sv '$(SIM_SV_CMD)' --sim-cocotb '$(SIM_COCOTB_CMD)' \
+	  --random-init '$(SIM_RANDOM_INIT)'
+
+# Protocol models: rumur, then the checker it writes, each within the limit
+model: $(patsubst model/%.m,$(BUILD_DIR)/model/%.pass,$(MODELS))
+	@if [ -z "$(MODELS)" ]; then echo "ERROR: no model/*.m"; exit 1; fi
+
+$(BUILD_DIR)/model/%.pass: model/%.m
+	@mkdir -p $(@D)
+	rumur --output $(@D)/$*.c $<
+	gcc $(MODEL_CFLAGS) -o $(@D)/$* $(@D)/$*.c -lpthread
+	@echo "check $*: log in $(@D)/$*.log"
+	@status=0; timeout $(MODEL_LIMIT) $(@D)/$* > $(@D)/$*.log 2>&1 || status=$$?; \
+	tail -n 20 $(@D)/$*.log; \
+	if [ $$status -eq 124 ]; then echo "ERROR: $* ran past $(MODEL_LIMIT) s"; exit 1; fi; \
+	if [ $$status -ne 0 ]; then echo "ERROR: $* failed (exit $$status)"; exit 1; fi
+	@touch $@
+
+tool-versions:
+	@$(TOOL_VERSIONS_CMD)
+	@verilator --version
+	@slang --version

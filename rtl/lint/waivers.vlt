@@ -1,0 +1,9 @@
+`verilator_config
+
+// The package holds the constants of every unit and of both builds, and one
+// build reads only part of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/pkg/slh_pkg.sv"
+
+// The assertion macros name the reset in disable iff, which Verilator counts
+// as a synchronous read of an asynchronous reset.
+lint_off -rule SYNCASYNCNET -file "*" -match "*both synchronous and async: '*rst_n*'"
