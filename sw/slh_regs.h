@@ -1,0 +1,104 @@
+/* Slope-HN APB register offsets and fields */
+#ifndef SLH_REGS_H
+#define SLH_REGS_H
+
+/* Offsets of the fixed registers */
+#define SLH_ID              0x000u
+#define SLH_BUILD           0x004u
+#define SLH_STATUS          0x008u
+#define SLH_SWAP            0x00Cu
+#define SLH_LOCKED_WAYS     0x010u
+#define SLH_SNOOP_TIMEOUT   0x014u
+#define SLH_COMPACK_TIMEOUT 0x018u
+#define SLH_IRQ_STATUS      0x01Cu
+#define SLH_IRQ_ENABLE      0x020u
+
+/* Schedule tables */
+#define SLH_NUM_SLOTS        32u
+#define SLH_SHADOW_SLOT(s)   (0x100u + 0x4u * (unsigned)(s))
+#define SLH_ACTIVE_SLOT(s)   (0x200u + 0x4u * (unsigned)(s))
+
+/* Region table */
+#define SLH_NUM_REGIONS         16u
+#define SLH_REGION_STRIDE       0x20u
+#define SLH_REGION_CTRL(r)      (0x400u + SLH_REGION_STRIDE * (unsigned)(r))
+#define SLH_REGION_BASE_LO(r)   (0x404u + SLH_REGION_STRIDE * (unsigned)(r))
+#define SLH_REGION_BASE_HI(r)   (0x408u + SLH_REGION_STRIDE * (unsigned)(r))
+#define SLH_REGION_LIMIT_LO(r)  (0x40Cu + SLH_REGION_STRIDE * (unsigned)(r))
+#define SLH_REGION_LIMIT_HI(r)  (0x410u + SLH_REGION_STRIDE * (unsigned)(r))
+
+/* ID */
+#define SLH_ID_VALUE 0x534C4801u
+
+/* BUILD */
+#define SLH_BUILD_POOL_MASK          0x00000001u
+#define SLH_BUILD_POOL_SHIFT         0
+#define SLH_BUILD_SLC_KIB_DIV4_MASK  0x0000FF00u
+#define SLH_BUILD_SLC_KIB_DIV4_SHIFT 8
+#define SLH_BUILD_FILTER_DIV64_MASK  0xFFFF0000u
+#define SLH_BUILD_FILTER_DIV64_SHIFT 16
+
+/* STATUS */
+#define SLH_STATUS_INIT_DONE_MASK     0x00000001u
+#define SLH_STATUS_INIT_DONE_SHIFT    0
+#define SLH_STATUS_SWAP_PENDING_MASK  0x00000002u
+#define SLH_STATUS_SWAP_PENDING_SHIFT 1
+#define SLH_STATUS_SLOT_MASK          0x00001F00u
+#define SLH_STATUS_SLOT_SHIFT         8
+#define SLH_STATUS_FRAME_PARITY_MASK  0x00010000u
+#define SLH_STATUS_FRAME_PARITY_SHIFT 16
+
+/* SWAP (write 1 to request, reads 1 while pending) */
+#define SLH_SWAP_REQUEST_MASK  0x00000001u
+#define SLH_SWAP_REQUEST_SHIFT 0
+
+/* LOCKED_WAYS, SNOOP_TIMEOUT and COMPACK_TIMEOUT */
+#define SLH_LOCKED_WAYS_MASK           0x000000FFu
+#define SLH_LOCKED_WAYS_SHIFT          0
+#define SLH_SNOOP_TIMEOUT_CYCLES_MASK  0x000000FFu
+#define SLH_SNOOP_TIMEOUT_CYCLES_SHIFT 0
+#define SLH_SNOOP_TIMEOUT_RESET        24u
+#define SLH_COMPACK_TIMEOUT_CYCLES_MASK  0x000000FFu
+#define SLH_COMPACK_TIMEOUT_CYCLES_SHIFT 0
+#define SLH_COMPACK_TIMEOUT_RESET        8u
+
+/* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
+#define SLH_IRQ_SNOOP_TIMEOUT    0x00000001u
+#define SLH_IRQ_COMPACK_TIMEOUT  0x00000002u
+#define SLH_IRQ_DRAM_WRITE_ERROR 0x00000004u
+#define SLH_IRQ_DRAM_READ_ERROR  0x00000008u
+#define SLH_IRQ_ALL              0x0000000Fu
+
+/* SHADOW_SLOT and ACTIVE_SLOT */
+#define SLH_SLOT_OWNER_MASK  0x0000000Fu
+#define SLH_SLOT_OWNER_SHIFT 0
+#define SLH_SLOT_IDLE        15u
+
+/* Requester numbers, as used in slot owners and host masks */
+#define SLH_REQUESTER_CLUSTER(c) ((unsigned)(c))
+#define SLH_REQUESTER_HN_IO(p)   (4u + (unsigned)(p))
+#define SLH_REQUESTER_POOL_IO(p) ((unsigned)(p))
+#define SLH_REQUESTER_MAINT      8u
+#define SLH_NUM_REQUESTERS       9u
+
+/* REGION_CTRL */
+#define SLH_REGION_CTRL_ENABLE_MASK         0x00000001u
+#define SLH_REGION_CTRL_ENABLE_SHIFT        0
+#define SLH_REGION_CTRL_SHAREABLE_MASK      0x00000002u
+#define SLH_REGION_CTRL_SHAREABLE_SHIFT     1
+#define SLH_REGION_CTRL_TIME_CRITICAL_MASK  0x00000004u
+#define SLH_REGION_CTRL_TIME_CRITICAL_SHIFT 2
+#define SLH_REGION_CTRL_WAY_MASK_MASK       0x0000FF00u
+#define SLH_REGION_CTRL_WAY_MASK_SHIFT      8
+#define SLH_REGION_CTRL_HOST_MASK_MASK      0x01FF0000u
+#define SLH_REGION_CTRL_HOST_MASK_SHIFT     16
+
+/* REGION_BASE and REGION_LIMIT hold address bits 39:12. The limit names the
+ * last 4 KiB granule of the region, so it is inclusive. */
+#define SLH_REGION_ADDR_LO_MASK  0xFFFFF000u
+#define SLH_REGION_ADDR_LO_SHIFT 0
+#define SLH_REGION_ADDR_HI_MASK  0x000000FFu
+#define SLH_REGION_ADDR_HI_SHIFT 0
+#define SLH_REGION_GRANULE_BYTES 4096u
+
+#endif /* SLH_REGS_H */
