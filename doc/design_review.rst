@@ -1,0 +1,221 @@
+Design review
+=============
+
+Before design work started, the plan was handed with the requirements to
+reviewers who had no part in it. They worked concrete cases through it and
+reported only faults they could show with a failing case. Every fault below
+is fixed in the design and in the interface specification. The last column
+names the test or run that covers it. Where it says "no test yet", the
+finding is on the known-issues list until a test exists.
+
+Findings on the plan
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 9 29 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Cluster A writes back L (UD, value v1) and answers a SnpShared that
+       crosses it without data. The port attached v1 and cancelled the
+       write-back, so the reader got a clean copy and v1 never reached the
+       SLC.
+     - high
+     - Only SnpUnique and SnpCleanInvalid supersede a buffered write-back.
+       SnpShared gets a copy and the write-back still writes the SLC.
+     - ``test_dr01_snpshared_vs_writeback``
+   * - DR-2
+     - B's ReadUnique supersedes A's write-back of L and B becomes owner.
+       A's stale write-back is admitted later and clears the owner, so a
+       following ReadShared skips B and reads old data while B holds UD.
+     - high
+     - WriteBackFull and Evict clear the owner only when the requester is
+       the owner. A superseded write-back changes no filter state.
+     - ``test_dr02_superseded_writeback``
+   * - DR-3
+     - WriteCleanFull cleared the owner while the writer kept UC. Its later
+       silent store to UD was never snooped, and another cluster read old
+       SLC data as SC.
+     - high
+     - WriteCleanFull leaves the filter unchanged.
+     - ``test_dr03_writeclean_keeps_owner``
+   * - DR-4
+     - Write-back lines used up the port's data credits, so a snooped
+       cluster could not return its snoop data. The contract timer expired
+       and the dirty line was lost.
+     - high
+     - Snoop data takes no credit. The home always accepts it, because every
+       round has its destination reserved.
+     - ``test_dr04_snoop_data_no_credit``
+   * - DR-5
+     - A CleanUnique hits L in SLC way w and still owes w the dirty data of
+       its snoop. A fill in the same set picks w as victim, and the late
+       data corrupts the new line or is lost.
+     - high
+     - A way is pinned from the lookup of every entry that will read or
+       write it until that entry is done with the line, and a pinned way is
+       never a victim.
+     - ``test_dr05_pinned_way``
+   * - DR-6
+     - A CleanUnique whose requester has lost its copy becomes a ReadUnique
+       at lookup and must return four data beats that had no room reserved.
+     - medium
+     - A CleanUnique reserves one response and one data credit before it
+       can be admitted.
+     - ``test_dr06_cleanunique_reserve``
+   * - DR-7
+     - E2 (ReadUnique of V) is released one cycle behind E1, whose
+       allocation evicts V from the filter. The back-invalidation was placed
+       behind E2, so E2 missed cluster 1's UD copy and was granted UC.
+     - high
+     - The back-invalidation goes behind the last entry on V that has passed
+       lookup. An entry on V still in the lookup pipeline is sent back to
+       wait behind it.
+     - ``test_dr07_backinval_in_pipeline``
+   * - DR-8
+     - A cluster misses the snoop contract. The requester got old DRAM data
+       as UC while the late cluster still held UD. An answer that never came
+       blocked its snoop identifier and tracker entry for good, and a
+       missing CompAck held the line for ever.
+     - high
+     - A timed-out round gives an error with no data or unique grant, and
+       the filter keeps the late cluster present and owner. Quarantine is
+       per cluster and identifier, and a round that needs a quarantined
+       pair times out at once. CompAck has an 8-cycle contract and a timer.
+     - no test yet
+   * - DR-9
+     - A DRAM read error left the filled SLC way valid, so a later read hit
+       the bad data with a normal response. A write error on a dirty victim
+       lost the only copy without a trace.
+     - high
+     - A read error invalidates the filled way before the line is released.
+       Cluster responses carry an error field. Write errors are logged with
+       their address and raise the interrupt.
+     - no test yet
+   * - DR-10
+     - The block is reset while a DRAM write burst is half sent. The
+       controller, not reset, takes the next burst's beats as the rest of
+       the old one and every later write is shifted. Cluster credits are
+       counted twice the same way.
+     - high
+     - ``rst_ni`` resets every interface, and the DRAM controller, the AXI
+       masters and the clusters must be reset with it.
+     - ``test_dr10_reset_mid_traffic``
+   * - DR-11
+     - A swap from the reset table to one that gives cluster 0 slots 7, 15,
+       23 and 31 makes a request wait 119 cycles for its first new slot,
+       more than either table's 64.
+     - medium
+     - Across a swap the slot wait is the longest gap from an old slot to
+       the first new slot, and software programs the bound registers from
+       it.
+     - no test yet
+   * - DR-12
+     - The sum counted admission to release twice, and with the maintenance
+       engine able to reach every region the default case came to 386 to
+       388 cycles.
+     - high
+     - The sum is corrected. A maintenance line operation has its own hold
+       time (Hm), and SLC-only operations release the line once it is in
+       the write queue. The default case is 377 cycles.
+     - ``test_latency_random``
+   * - DR-13
+     - Clean to physical storage held its line through the DRAM write and
+       its response, behind every write queued on the single write ID, so
+       three such predecessors gave 403 to 410 cycles.
+     - high
+     - It releases the line once the line is in the write queue. Only its
+       own requester waits for the write response.
+     - no test yet
+   * - DR-14
+     - The line hold time depended on CompAck, which had no contract, so a
+       slow CompAck stretched every chain and a missing one hung it.
+     - high
+     - CompAck must come within 8 cycles of the last response beat. A
+       timer enforces it and the 8 cycles are part of H (61).
+     - ``test_latency_random`` for the bound, no test yet for the timer
+   * - DR-15
+     - With "any way" as the last victim choice, one line could be
+       back-invalidated again and again while its chain waited, meeting up
+       to four back-invalidations (439 cycles).
+     - medium
+     - The victim is never a line with a waiting entry. Such a way always
+       exists, since eight of them would need 17 entries. Each transaction
+       meets at most one back-invalidation.
+     - ``test_dr15_victim_not_waiting``
+   * - DR-16
+     - Pool entries decided eligibility for an owned slot. Backlogged AXI
+       ports took the pool in reclaimed slots, and a cluster that was
+       eligible at cycle 9 was no longer eligible at its own slot.
+     - medium
+     - Eligibility for an owned slot looks at reserved entries only. The
+       pool serves reclaimed slots.
+     - ``test_dr16_owned_slot_reserved``
+
+Findings on the revised plan
+----------------------------
+
+A second pass over the revised plan found five more cases. The rules below
+are part of the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 9 34 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Rule adopted
+     - Covered by
+   * - RV-1
+     - The write-back check was made when a snoop passed the cluster port.
+       A snoop that passed before the write-back request or its data had
+       arrived was answered without data, and the cluster's dirty line was
+       lost.
+     - high
+     - The port checks at the snoop response. A response without data to
+       SnpUnique or SnpCleanInvalid that meets a write-back of the line, even
+       one whose beats are still arriving, is held until all four beats are
+       buffered and then carries them as dirty data. The cluster must send
+       the write-back request no later than that response.
+     - ``test_rv1_wire_crossing``
+   * - RV-2
+     - A clean operation from a cluster that held the line, or one that
+       invalidated a copy without clearing its presence bit, left the filter
+       disagreeing with the caches. A later store from a recorded owner went
+       unsnooped.
+     - high
+     - Clean operations are issued only from I or SC, and CleanInvalid and
+       MakeInvalid only from I. The owner, if it is not the requester, is
+       sent SnpCleanInvalid, and every invalidated cluster loses its
+       presence bit.
+     - ``test_rv2_clean_presence``, not built yet (the clean operations
+       come in the second release)
+   * - RV-3
+     - MakeUnique discarded the dirty data returned by its snoops. Bytes
+       that the requester did not overwrite went back to an older value.
+     - high
+     - Dirty data returned to a MakeUnique is written into the SLC. A
+       cluster that holds SD or UD never issues MakeUnique.
+     - ``test_rv3_makeunique_dirty``
+   * - RV-4
+     - Clean to physical storage answered its requester when the line
+       entered the write queue, before DRAM held the data.
+     - medium
+     - The line is released when it is in the write queue, but the
+       requester's response waits for the DRAM write response.
+     - ``test_rv4_persist_pending_write``, not built yet
+   * - RV-5
+     - In a round with several targets, one cluster was late while another
+       had returned dirty data in time. The round ended with an error and
+       the dirty data was discarded.
+     - high
+     - Dirty data received in time is written into the SLC or the write
+       queue before the line is released. The filter keeps the late cluster
+       present, and keeps it as owner if it was the owner.
+     - ``test_rv5_timeout_keeps_dirty``
