@@ -1,0 +1,208 @@
+Architecture
+============
+
+Slope-HN is the home for a range of shared memory. Four CPU clusters and
+four IO-coherent AXI masters send it their requests, and it answers every one
+of them within a bound that we can compute in advance. It follows the usual
+arrangement of a non-inclusive hierarchy with a separate snoop filter and a
+memory-side system-level cache at the point of coherence ("Hardware
+coherency concepts", section 8.2). What it adds is a time-division admission
+schedule, so that the time-critical clusters never queue behind best-effort
+traffic for longer than their own table allows.
+
+The whole block runs on one clock at about 64 MHz and has one reset. The
+interface seen by a cluster, an AXI master, DRAM and software is specified
+in `Interface <interface.rst>`_, and the worst-case latency is derived in
+`Latency bound <latency.rst>`_.
+
+.. code-block:: text
+
+   cluster 0..3 --> cluster port --+
+   AXI 0..3     --> IO port -------+--> TDMA --> region --> tracker --+--> lookup: filter + SLC tags
+   maintenance  -------------------+    scheduler  table   16 entries  +--> snoop engine --> clusters
+                                                                        +--> SLC data, 2 banks
+   APB --> registers, monitors                                          +--> memory port --> DRAM
+
+Builds
+------
+
+There are two builds from the same units. The hn build (``slh_hn_top``) is
+the full coherent home node. The pool build (``slh_pool_top``) has eight AXI
+ports, no cluster ports and no snoop filter or snoop engine. It shares memory
+between masters that do not cache it, and it keeps the SLC, the schedule and
+the latency bound. Both builds take the SLC size as a parameter (128 KiB, or
+32 KiB for layout), and the hn build also takes the filter size (4,096
+entries, or 1,024 for layout).
+
+Life of a transaction
+---------------------
+
+Ports
+~~~~~
+
+A request first lands in its port. The cluster port decodes the six cluster
+channels, hands out request and write-back credits for the buffer space it
+really has, and keeps write-back lines in its two line buffers. The AXI port
+collects a burst and its write beats into a line with byte strobes. Either
+way, the port offers its oldest request to the scheduler only once the
+request is complete, meaning its write data is buffered and room for its
+response is reserved. From then on the home never has to wait for the
+requester.
+
+Admission
+~~~~~~~~~
+
+The scheduler runs a frame of 32 slots of 8 cycles. Each slot of the active
+table belongs to one requester. At the first cycle of a slot, the owner is
+admitted if it has a complete request and a free tracker entry of its own.
+If not, the slot is reclaimed and a round-robin arbiter gives it to another
+requester that is ready. Each cluster has two reserved tracker entries, each
+AXI port and the maintenance engine one, and three more form a pool that
+only reclaimed slots may use. Because the pool never decides whether an
+owner gets its own slot, best-effort traffic that drains the pool cannot
+push a cluster out of its slot.
+
+One admission per slot also means the rest of the block sees at most one
+new transaction every 8 cycles, which sizes everything behind it.
+
+Region lookup
+~~~~~~~~~~~~~
+
+The admitted request goes through one registered stage that finds its region
+among 16. The region says which requesters may use it, whether it is
+shareable (tracked by the filter) or private, whether it is time critical,
+and which SLC ways its fills may use. A miss or a requester outside the host
+mask is answered with an error and has no other effect.
+
+Tracker
+~~~~~~~
+
+The tracker has 16 entries and is where the order of transactions on a line
+is decided. A new entry compares its line against every live entry. If the
+line is free, the entry is released at once. If not, it joins the end of
+that line's chain and is released when the entry ahead is done with the
+line. An entry is done with its line when its last response beat has left,
+its CompAck is in and its SLC writes are finished. It stays allocated a
+little longer, until its back-invalidation and any DRAM read it started have
+also finished.
+
+Lookup pipeline
+~~~~~~~~~~~~~~~
+
+A released entry reads the filter set and the SLC tag set of its line. The
+SRAM outputs are registered first, because the macros are slow at the slow
+corner. In the next stage a class table decides the snoop round, the state
+to grant where that is known already, the new filter entry and the SLC work,
+and the pipeline writes the new filter and tag state right away. A lookup
+of the same set that follows closely gets the pending write forwarded. So
+both arrays always hold the final state of the last transaction on a line,
+and the filter is always a superset of the real copies.
+
+When a cluster read needs a filter entry and the set is full, the lookup
+also picks a victim line and hands its presence bits to the entry, which
+back-invalidates it alongside its own work.
+
+Snoop engine
+~~~~~~~~~~~~
+
+The snoop engine sends a round to every target cluster, collects one
+response from each, and passes owner data beat by beat to the tracker. Each
+round has a timer for the 24-cycle snoop contract. A cluster that misses it
+is logged and left out, and the requester gets an error instead of a
+possibly stale line.
+
+SLC and memory port
+~~~~~~~~~~~~~~~~~~~
+
+The SLC has two banks on the low set bit. Each access reads or writes a
+whole line with byte enables. A way that an entry will still read or write
+is pinned and cannot be chosen as a victim. Dirty victims go through a
+victim buffer into the memory write queue. The memory port issues reads with
+the tracker entry as ARID and writes in order on one write ID. While a line
+is on its way to DRAM, it stays visible to reads in the victim buffer or the
+write queue.
+
+Examples
+--------
+
+ReadUnique that meets a dirty owner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cluster 2 holds line L as UD. Cluster 1 wants to write L and sends
+ReadUnique.
+
+1. The request waits in cluster 1's port for cluster 1's next slot and is
+   admitted into one of cluster 1's two reserved entries.
+2. The region stage finds a shareable region, and the tracker finds no other
+   entry on L, so the entry is released two cycles after admission.
+3. The lookup finds L in the filter with cluster 2 present and owner. It
+   misses in the SLC. It writes the filter entry as cluster 1 only, owner
+   cluster 1, and starts a DRAM read at once in case no snoop data comes.
+4. The snoop engine sends SnpUnique to cluster 2, which answers "I, data,
+   dirty" with four beats.
+5. The snoop data wins over the DRAM data, which is dropped when it
+   arrives. Cluster 1 receives four beats with state UD. The SLC is not
+   written, because the dirty data has moved to cluster 1.
+6. Cluster 1 sends CompAck, and the next transaction on L may start.
+
+If cluster 2 had missed the snoop contract, cluster 1 would get an error
+with no data, and the filter would be rewritten to keep cluster 2 as the
+owner, because cluster 2 may still hold the only dirty copy.
+
+IO write of a full line held dirty
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An AXI master writes all 64 bytes of L as a snoopable write while cluster 0
+holds L as UD. The port merges the beats into one line and offers it. After
+lookup, cluster 0 is sent SnpCleanInvalid and answers with its dirty data,
+which is dropped because every byte is about to be replaced. The new line is
+written into the SLC, the filter entry is invalidated, and the master gets
+OKAY. A partial write goes the same way, except that the strobed bytes are
+merged over the cluster's dirty data.
+
+Units and files
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Folder
+     - Files
+     - Contents
+   * - ``rtl/pkg``
+     - ``slh_pkg.sv``
+     - Shared sizes, encodings, channel structs and reset tables
+   * - ``rtl/include``
+     - ``slh_assert.svh``
+     - Assertion macros used by every module
+   * - ``rtl/common``
+     - ``slh_rst_sync``, ``slh_ram_sp``, ``slh_fifo``, ``slh_rr_arb``,
+       ``slh_credit_counter``
+     - Reset synchronizer, RAM wrapper and small primitives
+   * - ``rtl/port``
+     - ``slh_cluster_port``, ``slh_io_port``
+     - Cluster port adapter with the write-back crossing check, and the AXI
+       IO port
+   * - ``rtl/adm``
+     - ``slh_adm_pkg``, ``slh_tdma``, ``slh_region``
+     - Schedule tables, slot admission and reclamation, region lookup
+   * - ``rtl/core``
+     - ``slh_core_pkg``, ``slh_tracker``, ``slh_lookup``,
+       ``slh_lookup_store``, ``slh_coh_table``, ``slh_filter``,
+       ``slh_slc_tags``, ``slh_snoop``, ``slh_slc_data``, ``slh_mem_port``
+     - Tracker and hazard chains, lookup pipeline with the filter and SLC
+       tag arrays, snoop engine, SLC data banks and memory port
+   * - ``rtl/regs``
+     - ``slh_regs``
+     - APB register block, with the monitors and logs to come
+   * - ``rtl/top``
+     - ``slh_hn_top``, ``slh_pool_top``
+     - The two top levels
+   * - ``sw``
+     - ``slh_regs.h``
+     - Register header for software
+
+The maintenance engine, the monitors, the logs and the clean operations come
+in the second release, together with reclamation and table swap tests. The
+pool build comes in the third.
