@@ -521,7 +521,7 @@ snoop identifiers 5 bits.
      - Always 1 (INCR)
    * - AX 6:3, AX 2:0
      - ``cache``, ``prot``
-     - Constant values, which the controller may ignore
+     - Always 0b0011 and 0b000
    * - R 130:3
      - ``data``
      - RDATA
@@ -753,9 +753,10 @@ A successful ReadShared or ReadUnique, and a CleanUnique that is turned into
 a ReadUnique (see below), is answered with four ``home_dat`` beats carrying
 the granted state. Every other request, and every read that ends with an
 error, is answered with one ``home_rsp``. An error response carries state I
-and no data. A response that grants nothing (WriteBackFull, WriteCleanFull,
-Evict and the clean operations) carries state I, and the cluster keeps the
-state given in `Request classes`_. The home sends the four beats of a line in
+and no data. The cluster takes the state in the response as its new state,
+and a response that grants nothing (WriteBackFull, Evict, a superseded
+write-back and the clean operations) carries state I while the cluster
+keeps the state given in `Request classes`_. The home sends the four beats of a line in
 order and does not interleave two lines on one port, but it may leave idle
 cycles between beats.
 
@@ -890,7 +891,7 @@ snoop answers except where the table says so.
    * - CleanUnique, requester present
      - SnpCleanInvalid to others
      - None. Dirty snoop data is written into the SLC.
-     - UD if it was the owner (it held SD), else UC. Dataless.
+     - UD if the filter records it as owner, else UC. Dataless.
      - Requester only, as owner
    * - CleanUnique, requester not present
      - As ReadUnique
@@ -910,7 +911,7 @@ snoop answers except where the table says so.
    * - WriteCleanFull
      - None
      - Port buffer into the SLC
-     - Keeps UC or SC
+     - UC if no other cluster is present, else SC
      - Unchanged
    * - Evict
      - None
@@ -953,6 +954,10 @@ operations are issued only from I or SC, and CleanInvalid and MakeInvalid
 only from I. A requester is "present" when its filter presence bit is set.
 A CleanUnique whose requester lost its copy (to another cluster's
 invalidation or to a back-invalidation) is therefore answered with data.
+The filter keeps a cluster as owner after it answers SnpShared, so a
+cluster that went from UC to SC that way and then sends CleanUnique is
+granted UD. It must then treat the line as dirty, which costs one extra
+write-back and nothing else.
 
 A unique grant (UC, UD or UCE) is sent only after every snoop of the
 transaction has been answered. A grant of SC can be sent as soon as its data
@@ -968,8 +973,9 @@ Private regions
 
 In a private region (``REGION_CTRL.shareable`` = 0) the filter is neither
 read nor written and no snoop is sent. ReadShared and ReadUnique get UC with
-data from the SLC or DRAM, CleanUnique gets UC, MakeUnique gets UCE, and
-write-backs write the SLC. Software must not let two clusters share lines in
+data from the SLC or DRAM, CleanUnique gets UD (the home cannot tell SD from
+SC there), MakeUnique gets UCE, WriteCleanFull gets UC, and write-backs
+write the SLC. Software must not let two clusters share lines in
 a private region, because nothing keeps their copies coherent.
 
 Snoop timeout
@@ -1091,19 +1097,24 @@ Every DRAM burst is one line: INCR, four beats of 16 bytes, line aligned.
 Reads use the tracker entry as ARID, so up to 16 reads can be outstanding
 with different IDs. Every write uses AWID 0, so the controller applies them
 in order. Write strobes may be partial and the controller must honour them.
-Once the init walk is done the home keeps ``dram_r_ready_o`` and
-``dram_b_ready_o`` high.
+The home never has a read and a write of the same line outstanding at DRAM
+together, so the controller may order reads and writes as it likes. The home
+keeps ``dram_b_ready_o`` high. It may hold ``dram_r_ready_o`` low for a few
+cycles while it returns a line from its write queue.
 
 The design assumes that every read completes (last R beat) within 40 cycles
 of the first cycle of its ARVALID, and that every write response arrives
-within 40 cycles of the first cycle of its AWVALID. The testbench DRAM keeps
-that limit. If the controller is slower, every result is still correct, but
+within 40 cycles of the first cycle of its AWVALID. Cycles in which the home
+holds ``dram_r_ready_o`` low do not count. The testbench DRAM keeps that
+limit. If the controller is slower, every result is still correct, but
 the latency bounds no longer hold and the write queue can fill. A full write
 queue stalls the SLC victim path, and with it the transactions that need a
 victim.
 
 A read of a line that has a write queued toward DRAM, or waiting in the SLC
-victim buffer, is served from there and issues no AR. A DRAM read error
+victim buffer, always returns the data of that write. It is answered from
+the queue when the queued line is whole, and otherwise after the write has
+reached DRAM. A DRAM read error
 (SLVERR or DECERR) gives the requester ``ErrData`` or SLVERR and leaves no
 copy in the SLC. A DRAM write error is logged with its address and sets
 ``IRQ_STATUS[2]``.
@@ -1347,7 +1358,8 @@ requests can meet on one address or resource.
    * - Snoopable IO read of a line held UD
      - The cluster moves to SD and the IO read returns its data.
    * - Read of a line with a DRAM write queued or in the victim buffer
-     - Served from the queued data, so it sees the write.
+     - The read sees the write, whether it is served from the queue or
+       waits for the write to reach DRAM.
    * - Clean to physical storage of a line dirty in a cluster and the SLC
      - The cluster data is merged into the SLC, then exactly one DRAM write
        follows. The response comes after its write response.
