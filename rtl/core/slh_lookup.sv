@@ -42,9 +42,466 @@ module slh_lookup
     output logic init_done_o
 );
 
-  assign req_ready_o = 1'b0;
-  assign rsp_valid_o = 1'b0;
-  assign rsp_o       = '0;
-  assign init_done_o = 1'b0;
+  localparam int unsigned FilterSetWidth = $clog2(filter_sets(FilterEntries));
+  localparam int unsigned SlcSetWidth = $clog2(slc_sets(SlcKib));
+  localparam int unsigned BufferDepth = 4;
+
+  // A response's victims and pin reach the tracker's own compares two cycles
+  // after rsp_valid_o at the latest, so we cover that gap ourselves.
+  localparam int unsigned RecentDepth = 4;
+
+  typedef struct packed {
+    logic       valid;
+    logic       filter_victim;
+    line_addr_t filter_victim_line;
+    logic       slc_dirty_victim;
+    line_addr_t slc_victim_line;
+    logic       slc_pin;
+    line_addr_t slc_pin_line;
+    slc_way_t   slc_pin_way;
+  } recent_t;
+
+  // Stage registers
+  logic                          stage1_valid_q;
+  lookup_req_t                   stage1_req_q;
+  logic                          stage2_valid_q;
+  lookup_req_t                   stage2_req_q;
+  logic                          rsp_valid_q;
+  lookup_rsp_t                   rsp_q;
+  lookup_rsp_t                   rsp_d;
+  recent_t     [RecentDepth-1:0] recent_q;
+  recent_t                       recent_d;
+
+  logic                          accept;
+  logic                          filter_init_done;
+  logic                          filter_ready;
+  logic                          slc_init_done;
+  logic                          slc_ready;
+
+  assign init_done_o = filter_init_done && slc_init_done;
+  assign req_ready_o = init_done_o && filter_ready && slc_ready;
+  assign accept      = req_valid_i && req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_valid_q <= 1'b0;
+      stage2_valid_q <= 1'b0;
+      rsp_valid_q    <= 1'b0;
+      recent_q       <= '0;
+    end else begin
+      stage1_valid_q <= accept;
+      stage2_valid_q <= stage1_valid_q;
+      rsp_valid_q    <= stage2_valid_q;
+      recent_q       <= {recent_q[RecentDepth-2:0], recent_d};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      stage1_req_q <= req_i;
+    end
+    if (stage1_valid_q) begin
+      stage2_req_q <= stage1_req_q;
+    end
+    if (stage2_valid_q) begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o       = rsp_q;
+
+  // Arrays
+  filter_set_t   filter_set;
+  filter_set_t   filter_new;
+  logic          filter_write;
+  logic          filter_victim_found;
+  filter_way_t   filter_victim_way;
+  slc_tag_set_t  slc_set;
+  slc_tag_set_t  slc_new;
+  logic          slc_write;
+  slc_way_mask_t slc_pinned;
+  slc_way_mask_t slc_allowed;
+  slc_way_mask_t recent_pinned;
+  logic          slc_fill_found;
+  slc_way_t      slc_fill_way;
+  line_addr_t    line;
+
+  assign line = stage2_req_q.line;
+
+  if (Build == BuildHn) begin : gen_filter
+    slh_filter #(
+        .FilterEntries(FilterEntries),
+        .BufferDepth  (BufferDepth)
+    ) u_filter (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .init_done_o   (filter_init_done),
+        .ready_o       (filter_ready),
+        .read_i        (accept),
+        .read_set_i    (req_i.line[FilterSetWidth-1:0]),
+        .set_o         (filter_set),
+        .write_i       (filter_write),
+        .write_set_i   (line[FilterSetWidth-1:0]),
+        .write_data_i  (filter_new),
+        .waiting_i     (waiting_i),
+        .entry_line_i  (entry_line_i),
+        .victim_found_o(filter_victim_found),
+        .victim_way_o  (filter_victim_way)
+    );
+  end else begin : gen_no_filter
+    logic unused_waiting;
+
+    assign unused_waiting      = ^{waiting_i, entry_line_i, filter_new, filter_write};
+    assign filter_init_done    = 1'b1;
+    assign filter_ready        = 1'b1;
+    assign filter_set          = '0;
+    assign filter_victim_found = 1'b1;
+    assign filter_victim_way   = '0;
+
+    `SLH_ASSERT(pool_has_no_snoops, !(rsp_valid_o && rsp_o.snoop_valid))
+  end
+
+  slh_slc_tags #(
+      .SlcKib     (SlcKib),
+      .BufferDepth(BufferDepth)
+  ) u_slc_tags (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (slc_init_done),
+      .ready_o        (slc_ready),
+      .read_i         (accept),
+      .read_set_i     (req_i.line[SlcSetWidth-1:0]),
+      .set_o          (slc_set),
+      .write_i        (slc_write),
+      .write_set_i    (line[SlcSetWidth-1:0]),
+      .write_data_i   (slc_new),
+      .pin_valid_i    (pin_valid_i),
+      .pin_line_i     (pin_line_i),
+      .pin_way_i      (pin_way_i),
+      .recent_pinned_i(recent_pinned),
+      .way_mask_i     (stage2_req_q.way_mask),
+      .time_critical_i(stage2_req_q.time_critical),
+      .locked_ways_i  (locked_ways_i),
+      .pinned_o       (slc_pinned),
+      .allowed_o      (slc_allowed),
+      .fill_found_o   (slc_fill_found),
+      .fill_way_o     (slc_fill_way)
+  );
+
+  // Compare
+  logic          [FilterWays-1:0] filter_match;
+  logic                           filter_hit;
+  filter_way_t                    filter_hit_way;
+  cluster_mask_t                  hit_presence;
+  logic                           hit_owner_valid;
+  cluster_t                       hit_owner;
+  logic          [   SlcWays-1:0] slc_match;
+  logic                           slc_hit;
+  slc_way_t                       slc_hit_way;
+
+  always_comb begin
+    filter_hit_way = '0;
+    for (int way = FilterWays - 1; way >= 0; way--) begin
+      filter_match[way] = filter_set.ways[way].valid && (filter_set.ways[way].line == line);
+      if (filter_match[way]) begin
+        filter_hit_way = filter_way_t'(way);
+      end
+    end
+    slc_hit_way = '0;
+    for (int way = SlcWays - 1; way >= 0; way--) begin
+      slc_match[way] = slc_set.ways[way].valid && (slc_set.ways[way].line == line);
+      if (slc_match[way]) begin
+        slc_hit_way = slc_way_t'(way);
+      end
+    end
+  end
+
+  assign filter_hit      = filter_match != '0;
+  assign hit_presence    = filter_set.ways[filter_hit_way].presence;
+  assign hit_owner_valid = filter_set.ways[filter_hit_way].owner_valid;
+  assign hit_owner       = filter_set.ways[filter_hit_way].owner;
+  assign slc_hit         = slc_match != '0;
+
+  // Recent victims and pins
+  logic retry;
+
+  always_comb begin
+    retry         = 1'b0;
+    recent_pinned = '0;
+    for (int unsigned index = 0; index < RecentDepth; index++) begin
+      if (recent_q[index].valid) begin
+        if ((recent_q[index].filter_victim && (recent_q[index].filter_victim_line == line))
+            || (recent_q[index].slc_dirty_victim && (recent_q[index].slc_victim_line == line))) begin
+          retry = 1'b1;
+        end
+        if (recent_q[index].slc_pin
+            && (recent_q[index].slc_pin_line[SlcSetWidth-1:0] == line[SlcSetWidth-1:0])) begin
+          recent_pinned[recent_q[index].slc_pin_way] = 1'b1;
+        end
+      end
+    end
+    if ((stage2_req_q.kind == LookupSlcDrop) || (stage2_req_q.kind == LookupSlcClean)) begin
+      retry = 1'b0;
+    end
+  end
+
+  // Class table
+  logic          filter_used;
+  coh_decision_t decision;
+
+  slh_coh_table #(
+      .Build(Build)
+  ) u_coh_table (
+      .op_i                (stage2_req_q.op),
+      .requester_i         (stage2_req_q.requester),
+      .shareable_i         (stage2_req_q.shareable),
+      .full_line_i         (stage2_req_q.full_line),
+      .superseded_i        (stage2_req_q.superseded),
+      .filter_hit_i        (filter_hit),
+      .filter_presence_i   (hit_presence),
+      .filter_owner_valid_i(hit_owner_valid),
+      .filter_owner_i      (hit_owner),
+      .filter_used_o       (filter_used),
+      .decision_o          (decision)
+  );
+
+  // Filter update
+  logic          filter_consulted;
+  logic          filter_update;
+  logic          filter_allocate;
+  logic          back_inval;
+  cluster_mask_t new_presence;
+  logic          new_owner_valid;
+  cluster_t      new_owner;
+  filter_way_t   filter_way;
+
+  always_comb begin
+    filter_consulted = 1'b0;
+    filter_update    = 1'b0;
+    filter_allocate  = 1'b0;
+    new_presence     = decision.presence;
+    new_owner_valid  = decision.owner_valid;
+    new_owner        = decision.owner;
+
+    unique case (stage2_req_q.kind)
+      LookupAccess: begin
+        filter_consulted = filter_used;
+        filter_update    = decision.filter_write && (filter_hit || decision.filter_allocate);
+        filter_allocate  = decision.filter_allocate;
+      end
+      LookupFilterRewrite: begin
+        filter_consulted = Build == BuildHn;
+        new_presence     = stage2_req_q.rewrite_presence;
+        new_owner_valid  = stage2_req_q.rewrite_owner_valid;
+        new_owner        = stage2_req_q.rewrite_owner;
+        filter_allocate  = filter_consulted && !filter_hit && (new_presence != '0);
+        filter_update    = filter_consulted && (filter_hit || filter_allocate);
+      end
+      default: ;
+    endcase
+
+    filter_way = filter_hit ? filter_hit_way : filter_victim_way;
+    back_inval = filter_allocate && filter_set.ways[filter_victim_way].valid;
+
+    filter_new = filter_set;
+    if (filter_update) begin
+      filter_new.ways[filter_way].valid       = new_presence != '0;
+      filter_new.ways[filter_way].line        = line;
+      filter_new.ways[filter_way].presence    = new_presence;
+      filter_new.ways[filter_way].owner_valid = new_owner_valid && (new_presence != '0);
+      filter_new.ways[filter_way].owner       = new_owner_valid ? new_owner : '0;
+      if (back_inval) begin
+        filter_new.next_victim = filter_victim_way + 1'b1;
+      end
+    end
+  end
+
+  assign filter_write = stage2_valid_q && !retry && (filter_new != filter_set);
+
+  // SLC update
+  slc_plan_e slc_plan;
+  logic      slc_fill;
+  logic      slc_pin;
+  logic      slc_victim;
+  logic      dram_read;
+  slc_way_t  slc_way;
+
+  always_comb begin
+    slc_plan = SlcPlanNone;
+    unique case (stage2_req_q.kind)
+      LookupAccess: slc_plan = decision.slc_plan;
+      LookupSlcDrop: slc_plan = SlcPlanInvalidate;
+      LookupSlcClean: slc_plan = SlcPlanClean;
+      LookupSlcDirty: slc_plan = SlcPlanSnoopData;
+      default: ;
+    endcase
+
+    // The way-addressed kinds name their way, the others look the line up
+    if ((stage2_req_q.kind == LookupSlcDrop) || (stage2_req_q.kind == LookupSlcClean)) begin
+      slc_way  = stage2_req_q.slc_way;
+      slc_fill = 1'b0;
+    end else begin
+      slc_way = slc_hit ? slc_hit_way : slc_fill_way;
+      slc_fill = !slc_hit && slc_fill_found && (stage2_req_q.kind == LookupAccess)
+          && ((slc_plan == SlcPlanRead) || (slc_plan == SlcPlanWrite)
+              || (slc_plan == SlcPlanSnoopData));
+    end
+
+    slc_pin = ((stage2_req_q.kind == LookupAccess) || (stage2_req_q.kind == LookupSlcDirty))
+        && ((slc_hit && (slc_plan != SlcPlanNone)) || slc_fill);
+    slc_victim = slc_fill && slc_set.ways[slc_fill_way].valid;
+    dram_read  = (stage2_req_q.kind == LookupAccess) && decision.data_needed && !slc_hit
+        && ((slc_plan == SlcPlanRead) || slc_fill);
+
+    slc_new = slc_set;
+    unique case (slc_plan)
+      SlcPlanWrite, SlcPlanSnoopData: begin
+        if (slc_hit) begin
+          slc_new.ways[slc_way].dirty = 1'b1;
+        end
+      end
+      SlcPlanClean: begin
+        if (slc_hit || (stage2_req_q.kind == LookupSlcClean)) begin
+          slc_new.ways[slc_way].dirty = 1'b0;
+        end
+      end
+      SlcPlanInvalidate: begin
+        if (slc_hit || (stage2_req_q.kind == LookupSlcDrop)) begin
+          slc_new.ways[slc_way].valid = 1'b0;
+          slc_new.ways[slc_way].dirty = 1'b0;
+        end
+      end
+      default: ;
+    endcase
+
+    if (slc_fill) begin
+      slc_new.ways[slc_way].valid = 1'b1;
+      slc_new.ways[slc_way].dirty = slc_plan != SlcPlanRead;
+      slc_new.ways[slc_way].line  = line;
+      if (slc_victim) begin
+        slc_new.next_victim = slc_way + 1'b1;
+      end
+    end
+  end
+
+  assign slc_write = stage2_valid_q && !retry && (slc_new != slc_set);
+
+  // Response
+  always_comb begin
+    rsp_d       = '0;
+    rsp_d.kind  = stage2_req_q.kind;
+    rsp_d.entry = stage2_req_q.entry;
+    rsp_d.line  = line;
+    rsp_d.retry = retry;
+
+    if (!retry) begin
+      rsp_d.filter_used        = filter_consulted;
+      rsp_d.filter_hit         = filter_consulted && filter_hit;
+      rsp_d.filter_presence    = rsp_d.filter_hit ? hit_presence : '0;
+      rsp_d.filter_owner_valid = rsp_d.filter_hit && hit_owner_valid;
+      rsp_d.filter_owner       = rsp_d.filter_owner_valid ? hit_owner : '0;
+
+      if (stage2_req_q.kind == LookupAccess) begin
+        rsp_d.requester_lost     = decision.requester_lost;
+        rsp_d.grant_valid        = decision.grant_valid;
+        rsp_d.grant_state        = decision.grant_state;
+        rsp_d.snoop_valid        = decision.snoop_valid;
+        rsp_d.snoop_opcode       = decision.snoop_opcode;
+        rsp_d.snoop_targets      = decision.snoop_targets;
+        rsp_d.snoop_dirty_to_slc = decision.snoop_dirty_to_slc;
+      end
+
+      rsp_d.back_inval_valid   = back_inval;
+      rsp_d.back_inval_line    = back_inval ? filter_set.ways[filter_victim_way].line : '0;
+      rsp_d.back_inval_targets = back_inval ? filter_set.ways[filter_victim_way].presence : '0;
+
+      rsp_d.slc_hit            = slc_hit;
+      rsp_d.slc_dirty          = slc_hit && slc_set.ways[slc_hit_way].dirty;
+      rsp_d.slc_fill           = slc_fill;
+      rsp_d.slc_way            = slc_way;
+      rsp_d.slc_pin            = slc_pin;
+      rsp_d.slc_victim_valid   = slc_victim;
+      rsp_d.slc_victim_line    = slc_victim ? slc_set.ways[slc_way].line : '0;
+      rsp_d.slc_victim_dirty   = slc_victim && slc_set.ways[slc_way].dirty;
+      rsp_d.dram_read          = dram_read;
+    end
+  end
+
+  always_comb begin
+    recent_d                    = '0;
+    recent_d.valid              = stage2_valid_q && !retry;
+    recent_d.filter_victim      = rsp_d.back_inval_valid;
+    recent_d.filter_victim_line = rsp_d.back_inval_line;
+    recent_d.slc_dirty_victim   = rsp_d.slc_victim_dirty;
+    recent_d.slc_victim_line    = rsp_d.slc_victim_line;
+    recent_d.slc_pin            = rsp_d.slc_pin;
+    recent_d.slc_pin_line       = line;
+    recent_d.slc_pin_way        = slc_way;
+  end
+
+  // Checks
+  function automatic logic filter_lines_unique(filter_entry_t [FilterWays-1:0] ways);
+    for (int unsigned first = 0; first < FilterWays; first++) begin
+      for (int unsigned second = first + 1; second < FilterWays; second++) begin
+        if (ways[first].valid && ways[second].valid
+            && (ways[first].line == ways[second].line)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic slc_lines_unique(slc_tag_t [SlcWays-1:0] ways);
+    for (int unsigned first = 0; first < SlcWays; first++) begin
+      for (int unsigned second = first + 1; second < SlcWays; second++) begin
+        if (ways[first].valid && ways[second].valid
+            && (ways[first].line == ways[second].line)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic filter_owners_present(filter_entry_t [FilterWays-1:0] ways);
+    for (int unsigned way = 0; way < FilterWays; way++) begin
+      if (ways[way].valid && ways[way].owner_valid && !ways[way].presence[ways[way].owner]) begin
+        return 1'b0;
+      end
+      if (ways[way].valid && (ways[way].presence == '0)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  `SLH_ASSERT_INIT(recent_depth, RecentDepth >= 2)
+  `SLH_ASSERT(ready_after_init, req_ready_o |-> init_done_o)
+  `SLH_ASSERT(init_stays_done, init_done_o |=> init_done_o)
+  `SLH_ASSERT(filter_write_unique, filter_write |-> filter_lines_unique(filter_new.ways))
+  `SLH_ASSERT(filter_write_owner_present, filter_write |-> filter_owners_present(filter_new.ways))
+  `SLH_ASSERT(slc_write_unique, slc_write |-> slc_lines_unique(slc_new.ways))
+  `SLH_ASSERT(filter_victim_exists,
+              (stage2_valid_q && !retry && filter_allocate) |-> filter_victim_found)
+  `SLH_ASSERT(filter_allocates_on_miss, (filter_allocate && stage2_valid_q) |-> !filter_hit)
+  `SLH_ASSERT(slc_fill_not_pinned, (stage2_valid_q && slc_fill) |-> !slc_pinned[slc_way])
+  `SLH_ASSERT(slc_fill_in_region, (stage2_valid_q && slc_fill) |-> stage2_req_q.way_mask[slc_way])
+  `SLH_ASSERT(
+      slc_locked_not_best_effort_victim,
+      (stage2_valid_q && slc_fill && !stage2_req_q.time_critical) |-> !locked_ways_i[slc_way])
+  `SLH_ASSERT(slc_fill_allowed, (stage2_valid_q && slc_fill) |-> slc_allowed[slc_way])
+  `SLH_ASSERT(
+      slc_named_way_holds_line,
+      (stage2_valid_q && !retry && ((stage2_req_q.kind == LookupSlcDrop) || (stage2_req_q.kind == LookupSlcClean))) |-> (slc_set.ways[slc_way].valid && (slc_set.ways[slc_way].line == line)))
+  `SLH_ASSERT(
+      no_retry_for_named_way,
+      (rsp_valid_o && rsp_o.retry) |-> (rsp_o.kind != LookupSlcDrop) && (rsp_o.kind != LookupSlcClean))
+  `SLH_ASSERT(snoop_targets_known, (rsp_valid_o && rsp_o.snoop_valid) |-> rsp_o.snoop_targets != '0)
+  `SLH_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o)
+  `SLH_ASSERT_KNOWN(rsp_known, rsp_valid_o ? rsp_o : '0)
+  `SLH_ASSERT_KNOWN(req_valid_known, req_valid_i)
+  `SLH_ASSERT_KNOWN(req_known, req_valid_i ? req_i : '0)
 
 endmodule

@@ -1,0 +1,147 @@
+// SLC tag array, way pinning and fill victim choice
+//
+// One row holds the eight tags of a set and the set's replacement pointer. A
+// way is pinned while a tracker entry still reads or writes it, and a pinned
+// way is never chosen for a fill. Fills pick the first invalid allowed way,
+// else the next allowed way from the pointer, and give up when none is left.
+`include "slh_assert.svh"
+
+module slh_slc_tags
+  import slh_pkg::*;
+  import slh_core_pkg::*;
+#(
+    parameter  int unsigned SlcKib      = 128,
+    parameter  int unsigned BufferDepth = 4,
+    localparam int unsigned Sets        = slc_sets(SlcKib),
+    localparam int unsigned SetWidth    = $clog2(Sets)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic init_done_o,
+    output logic ready_o,
+
+    // Stage 0
+    input logic                read_i,
+    input logic [SetWidth-1:0] read_set_i,
+
+    // Stage 2
+    output slc_tag_set_t                set_o,
+    input  logic                        write_i,
+    input  logic         [SetWidth-1:0] write_set_i,
+    input  slc_tag_set_t                write_data_i,
+
+    // Pins held by tracker entries, and pins of lookups the tracker has not
+    // taken in yet
+    input logic          [NumEntries-1:0] pin_valid_i,
+    input line_addr_t    [NumEntries-1:0] pin_line_i,
+    input slc_way_t      [NumEntries-1:0] pin_way_i,
+    input slc_way_mask_t                  recent_pinned_i,
+
+    // Fill choice on set_o
+    input  slc_way_mask_t way_mask_i,
+    input  logic          time_critical_i,
+    input  slc_way_mask_t locked_ways_i,
+    output slc_way_mask_t pinned_o,
+    output slc_way_mask_t allowed_o,
+    output logic          fill_found_o,
+    output slc_way_t      fill_way_o
+);
+
+  localparam int unsigned TagWidth = LineAddrWidth - SetWidth;
+  localparam int unsigned WayWidth = 2 + TagWidth;
+  localparam int unsigned RowWidth = SlcWays * WayWidth + SlcWayWidth;
+
+  typedef struct packed {
+    logic                valid;
+    logic                dirty;
+    logic [TagWidth-1:0] tag;
+  } stored_tag_t;
+
+  typedef struct packed {
+    stored_tag_t [SlcWays-1:0] ways;
+    slc_way_t                  next_victim;
+  } stored_set_t;
+
+  stored_set_t                read_row;
+  stored_set_t                write_row;
+  logic        [SetWidth-1:0] read_row_set;
+  logic        [RowWidth-1:0] read_row_bits;
+
+  // Row packing
+  always_comb begin
+    write_row.next_victim = write_data_i.next_victim;
+    for (int unsigned way = 0; way < SlcWays; way++) begin
+      write_row.ways[way].valid = write_data_i.ways[way].valid;
+      write_row.ways[way].dirty = write_data_i.ways[way].dirty;
+      write_row.ways[way].tag   = write_data_i.ways[way].line[LineAddrWidth-1:SetWidth];
+    end
+  end
+
+  assign read_row = stored_set_t'(read_row_bits);
+
+  always_comb begin
+    set_o.next_victim = read_row.next_victim;
+    for (int unsigned way = 0; way < SlcWays; way++) begin
+      set_o.ways[way].valid = read_row.ways[way].valid;
+      set_o.ways[way].dirty = read_row.ways[way].dirty;
+      set_o.ways[way].line  = {read_row.ways[way].tag, read_row_set};
+    end
+  end
+
+  slh_lookup_store #(
+      .Sets       (Sets),
+      .Width      (RowWidth),
+      .BufferDepth(BufferDepth)
+  ) u_store (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_done_o (init_done_o),
+      .ready_o     (ready_o),
+      .read_i      (read_i),
+      .read_set_i  (read_set_i),
+      .data_o      (read_row_bits),
+      .data_set_o  (read_row_set),
+      .write_i     (write_i),
+      .write_set_i (write_set_i),
+      .write_data_i(RowWidth'(write_row))
+  );
+
+  // Pinned ways of this set
+  always_comb begin
+    pinned_o = recent_pinned_i;
+    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
+      if (pin_valid_i[entry] && (pin_line_i[entry][SetWidth-1:0] == read_row_set)) begin
+        pinned_o[pin_way_i[entry]] = 1'b1;
+      end
+    end
+  end
+
+  // Best-effort fills leave the locked ways alone
+  assign allowed_o = way_mask_i & ~pinned_o & (time_critical_i ? '1 : ~locked_ways_i);
+
+  // Fill choice
+  always_comb begin
+    slc_way_t way;
+    fill_found_o = 1'b0;
+    fill_way_o   = set_o.next_victim;
+
+    for (int step = SlcWays - 1; step >= 0; step--) begin
+      way = set_o.next_victim + slc_way_t'(step);
+      if (allowed_o[way]) begin
+        fill_found_o = 1'b1;
+        fill_way_o   = way;
+      end
+    end
+
+    for (int way_index = SlcWays - 1; way_index >= 0; way_index--) begin
+      if (allowed_o[way_index] && !set_o.ways[way_index].valid) begin
+        fill_found_o = 1'b1;
+        fill_way_o   = slc_way_t'(way_index);
+      end
+    end
+  end
+
+  // Checks
+  `SLH_ASSERT_INIT(slc_size, (SlcKib == SlcKibFull) || (SlcKib == SlcKibSmall))
+endmodule
