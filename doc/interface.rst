@@ -815,7 +815,9 @@ owner keeps responsibility for dirty data after SnpShared.
 While a WriteBackFull or WriteCleanFull of a line is in flight, the cluster
 answers every snoop of that line without data, whatever its state, and
 moves to the state in the table. Its port supplies the data instead (see
-`Write-back crossing`_).
+`Write-back crossing`_). For the same reason the cluster does not store to
+a line while its WriteCleanFull is in flight, because the port would hand
+out the older buffered data.
 
 The snoop contract is 24 cycles (``SNOOP_TIMEOUT``). If the snoop is on
 ``home_snp_valid_o`` in cycle ``t``, the response and its last data beat must
