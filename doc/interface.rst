@@ -4,9 +4,8 @@ Slope-HN interface
 Slope-HN is the coherent home node and memory-side cache for four CPU
 clusters and four IO-coherent AXI4 masters. It keeps a snoop filter, a
 system-level cache (SLC) at the point of coherence and a TDMA admission
-schedule, and it reaches DRAM through one AXI4 master. This document gives
-everything that can be seen at the pins and in the registers. A testbench and
-a reference model can be written from it alone. The latency bound is derived
+schedule, and it reaches DRAM through one AXI4 master. Here we specify what
+can be seen at its pins and in its registers. The latency bound is derived
 in `Latency bound <latency.rst>`_, and `Architecture <architecture.rst>`_
 describes how the block works inside.
 
