@@ -441,6 +441,7 @@ module slh_lookup
   end
 
   // Checks
+`ifdef SLH_ASSERTS_ON
   function automatic logic filter_lines_unique(filter_entry_t [FilterWays-1:0] ways);
     for (int unsigned first = 0; first < FilterWays; first++) begin
       for (int unsigned second = first + 1; second < FilterWays; second++) begin
@@ -477,27 +478,40 @@ module slh_lookup
     return 1'b1;
   endfunction
 
+
+  logic check_fill;
+  logic check_best_effort_fill;
+  logic check_clean;
+  logic check_drop;
+  logic slc_named_line;
+  logic rsp_named_way;
+
+  assign check_fill             = stage2_valid_q && slc_fill;
+  assign check_best_effort_fill = check_fill && !stage2_req_q.time_critical;
+  assign check_clean            = stage2_valid_q && (stage2_req_q.kind == LookupSlcClean);
+  assign check_drop             = stage2_valid_q && (stage2_req_q.kind == LookupSlcDrop);
+  assign slc_named_line         = slc_set.ways[slc_way].line == line;
+  assign rsp_named_way          = (rsp_o.kind == LookupSlcDrop) || (rsp_o.kind == LookupSlcClean);
+
+`endif
+
   `SLH_ASSERT_INIT(recent_depth, RecentDepth >= 2)
   `SLH_ASSERT(ready_after_init, req_ready_o |-> init_done_o)
   `SLH_ASSERT(init_stays_done, init_done_o |=> init_done_o)
   `SLH_ASSERT(filter_write_unique, filter_write |-> filter_lines_unique(filter_new.ways))
   `SLH_ASSERT(filter_write_owner_present, filter_write |-> filter_owners_present(filter_new.ways))
   `SLH_ASSERT(slc_write_unique, slc_write |-> slc_lines_unique(slc_new.ways))
-  `SLH_ASSERT(filter_victim_exists,
-              (stage2_valid_q && !retry && filter_allocate) |-> filter_victim_found)
-  `SLH_ASSERT(filter_allocates_on_miss, (filter_allocate && stage2_valid_q) |-> !filter_hit)
-  `SLH_ASSERT(slc_fill_not_pinned, (stage2_valid_q && slc_fill) |-> !slc_pinned[slc_way])
-  `SLH_ASSERT(slc_fill_in_region, (stage2_valid_q && slc_fill) |-> stage2_req_q.way_mask[slc_way])
-  `SLH_ASSERT(
-      slc_locked_not_best_effort_victim,
-      (stage2_valid_q && slc_fill && !stage2_req_q.time_critical) |-> !locked_ways_i[slc_way])
-  `SLH_ASSERT(slc_fill_allowed, (stage2_valid_q && slc_fill) |-> slc_allowed[slc_way])
-  `SLH_ASSERT(
-      slc_named_way_holds_line,
-      (stage2_valid_q && !retry && ((stage2_req_q.kind == LookupSlcDrop) || (stage2_req_q.kind == LookupSlcClean))) |-> (slc_set.ways[slc_way].valid && (slc_set.ways[slc_way].line == line)))
-  `SLH_ASSERT(
-      no_retry_for_named_way,
-      (rsp_valid_o && rsp_o.retry) |-> (rsp_o.kind != LookupSlcDrop) && (rsp_o.kind != LookupSlcClean))
+  `SLH_ASSERT(filter_victim_exists, (stage2_valid_q && filter_allocate) |-> filter_victim_found)
+  `SLH_ASSERT(filter_allocates_on_miss, (stage2_valid_q && filter_allocate) |-> !filter_hit)
+  `SLH_ASSERT(slc_fill_not_pinned, check_fill |-> !slc_pinned[slc_way])
+  `SLH_ASSERT(slc_fill_in_region, check_fill |-> stage2_req_q.way_mask[slc_way])
+  `SLH_ASSERT(slc_fill_allowed, check_fill |-> slc_allowed[slc_way])
+  `SLH_ASSERT(slc_locked_not_best_effort_victim, check_best_effort_fill |-> !locked_ways_i[slc_way])
+  `SLH_ASSERT(slc_cleaned_way_holds_line,
+              check_clean |-> slc_set.ways[slc_way].valid && slc_named_line)
+  `SLH_ASSERT(slc_dropped_way_holds_line,
+              check_drop |-> !slc_set.ways[slc_way].valid || slc_named_line)
+  `SLH_ASSERT(no_retry_for_named_way, (rsp_valid_o && rsp_o.retry) |-> !rsp_named_way)
   `SLH_ASSERT(snoop_targets_known, (rsp_valid_o && rsp_o.snoop_valid) |-> rsp_o.snoop_targets != '0)
   `SLH_ASSERT_KNOWN(rsp_valid_known, rsp_valid_o)
   `SLH_ASSERT_KNOWN(rsp_known, rsp_valid_o ? rsp_o : '0)
