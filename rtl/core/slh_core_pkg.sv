@@ -35,11 +35,12 @@ package slh_core_pkg;
   } slc_tag_set_t;
 
   // Lookup kinds. Access runs the class table for an admitted transaction.
-  // FilterRewrite writes the presence and owner after a snoop timeout.
-  // SlcDrop invalidates a fill way after a DRAM read error, and SlcClean marks
-  // a way clean; both name the way and never retry. SlcDirty looks a line up
-  // in the SLC for back-invalidation data and marks it dirty on a hit, without
-  // allocating on a miss.
+  // FilterRewrite writes the presence and owner after a snoop timeout, and
+  // allocates (with a possible back-invalidation) when the line has left the
+  // filter. SlcDrop invalidates the named way without a write-back, and
+  // SlcClean marks the named way clean; neither ever retries. SlcDirty looks a
+  // back-invalidated line up in the SLC, marks it dirty and pins it on a hit,
+  // and never allocates.
   typedef enum logic [2:0] {
     LookupAccess        = 3'd0,
     LookupFilterRewrite = 3'd1,
@@ -74,9 +75,11 @@ package slh_core_pkg;
     lookup_kind_e kind;
     entry_t       entry;
     line_addr_t   line;
-    // Sent back to wait: the line is the filter victim, or a dirty SLC victim,
-    // of a lookup answered up to two cycles before this one was accepted.
-    // Nothing else in the response is valid and no array was written.
+    // Sent back to wait, with no array written and nothing else valid. The
+    // line is the filter victim or a dirty SLC victim of a lookup whose
+    // response left at most one cycle before this one was accepted. From the
+    // second cycle after rsp_valid_o the tracker must hold such lines in its
+    // own release compare and show the response's pin on pin_*_i.
     logic         retry;
 
     // Filter state before the lookup, and whether the filter was consulted
@@ -107,7 +110,11 @@ package slh_core_pkg;
     cluster_mask_t back_inval_targets;
 
     // SLC. slc_way is the hit way or the fill way. The entry reads or writes
-    // that way, and keeps it pinned, when slc_pin is set.
+    // that way, and keeps it pinned, when slc_pin is set. The way is already
+    // marked dirty when the entry will write it, even if the data depends on
+    // a snoop, and a fill that gets no data must be dropped with SlcDrop.
+    // Clean to physical storage leaves its way clean, so the entry copies the
+    // line to memory when slc_dirty was set or dirty snoop data came in.
     logic       slc_hit;
     logic       slc_dirty;
     logic       slc_fill;
