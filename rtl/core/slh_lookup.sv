@@ -33,6 +33,11 @@ module slh_lookup
     input line_addr_t [NumEntries-1:0] pin_line_i,
     input slc_way_t   [NumEntries-1:0] pin_way_i,
 
+    // SLC ways pinned for back-invalidation data after a SlcDirty hit
+    input logic       [NumEntries-1:0] bi_pin_valid_i,
+    input line_addr_t [NumEntries-1:0] bi_pin_line_i,
+    input slc_way_t   [NumEntries-1:0] bi_pin_way_i,
+
     // Entries waiting in a same-line chain, with their lines
     input logic       [NumEntries-1:0] waiting_i,
     input line_addr_t [NumEntries-1:0] entry_line_i,
@@ -164,7 +169,8 @@ module slh_lookup
 
   slh_slc_tags #(
       .SlcKib     (SlcKib),
-      .BufferDepth(BufferDepth)
+      .BufferDepth(BufferDepth),
+      .Pins       (2 * NumEntries)
   ) u_slc_tags (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -176,9 +182,9 @@ module slh_lookup
       .write_i        (slc_write),
       .write_set_i    (line[SlcSetWidth-1:0]),
       .write_data_i   (slc_new),
-      .pin_valid_i    (pin_valid_i),
-      .pin_line_i     (pin_line_i),
-      .pin_way_i      (pin_way_i),
+      .pin_valid_i    ({bi_pin_valid_i, pin_valid_i}),
+      .pin_line_i     ({bi_pin_line_i, pin_line_i}),
+      .pin_way_i      ({bi_pin_way_i, pin_way_i}),
       .recent_pinned_i(recent_pinned),
       .way_mask_i     (stage2_req_q.way_mask),
       .time_critical_i(stage2_req_q.time_critical),

@@ -12,6 +12,7 @@ module slh_slc_tags
 #(
     parameter  int unsigned SlcKib      = 128,
     parameter  int unsigned BufferDepth = 4,
+    parameter  int unsigned Pins        = NumEntries,
     localparam int unsigned Sets        = slc_sets(SlcKib),
     localparam int unsigned SetWidth    = $clog2(Sets)
 ) (
@@ -31,12 +32,11 @@ module slh_slc_tags
     input  logic         [SetWidth-1:0] write_set_i,
     input  slc_tag_set_t                write_data_i,
 
-    // Pins held by tracker entries, and pins of lookups the tracker has not
-    // taken in yet
-    input logic          [NumEntries-1:0] pin_valid_i,
-    input line_addr_t    [NumEntries-1:0] pin_line_i,
-    input slc_way_t      [NumEntries-1:0] pin_way_i,
-    input slc_way_mask_t                  recent_pinned_i,
+    // Pins held by the tracker, and pins of responses it has not taken in yet
+    input logic          [Pins-1:0] pin_valid_i,
+    input line_addr_t    [Pins-1:0] pin_line_i,
+    input slc_way_t      [Pins-1:0] pin_way_i,
+    input slc_way_mask_t            recent_pinned_i,
 
     // Fill choice on set_o
     input  slc_way_mask_t way_mask_i,
@@ -110,9 +110,9 @@ module slh_slc_tags
   // Pinned ways of this set
   always_comb begin
     pinned_o = recent_pinned_i;
-    for (int unsigned entry = 0; entry < NumEntries; entry++) begin
-      if (pin_valid_i[entry] && (pin_line_i[entry][SetWidth-1:0] == read_row_set)) begin
-        pinned_o[pin_way_i[entry]] = 1'b1;
+    for (int unsigned pin = 0; pin < Pins; pin++) begin
+      if (pin_valid_i[pin] && (pin_line_i[pin][SetWidth-1:0] == read_row_set)) begin
+        pinned_o[pin_way_i[pin]] = 1'b1;
       end
     end
   end
