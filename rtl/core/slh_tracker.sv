@@ -1,0 +1,535 @@
+// Transaction tracker, the point of serialization
+//
+// Sixteen entries each run one admitted transaction to completion, all at the
+// same time. Entries on one line are chained in admission order and released
+// one at a time. Everything the entries share (the lookup pipeline, the snoop
+// engine, the SLC data banks, the memory write queue, the port buffers and the
+// response channels) is arbitrated round-robin, so every wait is bounded.
+`include "slh_assert.svh"
+
+module slh_tracker
+  import slh_pkg::*;
+  import slh_core_pkg::*;
+#(
+    parameter build_e      Build         = BuildHn,
+    parameter int unsigned SlcKib        = 128,
+    parameter int unsigned FilterEntries = 4096
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic   [7:0] compack_timeout_i,
+    input stamp_t       now_i,
+
+    // Admission
+    input  logic        alloc_valid_i,
+    input  entry_t      alloc_entry_i,
+    input  logic        adm_valid_i,
+    input  adm_t        adm_i,
+    output entry_mask_t entry_busy_o,
+
+    // Requester ports
+    output logic       [NumRequesters-1:0] port_rsp_valid_o,
+    output home_rsp_t  [NumRequesters-1:0] port_rsp_o,
+    output logic       [NumRequesters-1:0] port_dat_valid_o,
+    output home_dat_t  [NumRequesters-1:0] port_dat_o,
+    output logic       [NumRequesters-1:0] buf_read_o,
+    output buf_index_t [NumRequesters-1:0] buf_index_o,
+    input  line_t      [NumRequesters-1:0] buf_data_i,
+    input  line_strb_t [NumRequesters-1:0] buf_strb_i,
+    input  logic       [NumRequesters-1:0] buf_superseded_i,
+    input  logic       [NumRequesters-1:0] compack_valid_i,
+    input  txn_id_t    [NumRequesters-1:0] compack_txn_id_i,
+
+    // Snoop engine
+    output logic                         round_valid_o,
+    output snp_round_t                   round_o,
+    input  logic       [NumClusters-1:0] snp_data_valid_i,
+    input  snp_data_t  [NumClusters-1:0] snp_data_i,
+    input  logic                         snp_done_valid_i,
+    input  snp_done_t                    snp_done_i,
+
+    // Lookup pipeline
+    output logic                         lookup_req_valid_o,
+    output lookup_req_t                  lookup_req_o,
+    input  logic                         lookup_req_ready_i,
+    input  logic                         lookup_rsp_valid_i,
+    input  lookup_rsp_t                  lookup_rsp_i,
+    output logic        [NumEntries-1:0] pin_valid_o,
+    output line_addr_t  [NumEntries-1:0] pin_line_o,
+    output slc_way_t    [NumEntries-1:0] pin_way_o,
+    output logic        [NumEntries-1:0] bi_pin_valid_o,
+    output line_addr_t  [NumEntries-1:0] bi_pin_line_o,
+    output slc_way_t    [NumEntries-1:0] bi_pin_way_o,
+    output logic        [NumEntries-1:0] waiting_o,
+    output line_addr_t  [NumEntries-1:0] entry_line_o,
+
+    // SLC data banks
+    output logic          slc_req_valid_o,
+    output slc_data_req_t slc_req_o,
+    input  logic          slc_req_ready_i,
+    input  logic          slc_rsp_valid_i,
+    input  slc_data_rsp_t slc_rsp_i,
+
+    // Memory port
+    output logic            mem_rd_valid_o,
+    output mem_read_t       mem_rd_o,
+    input  logic            mem_rd_data_valid_i,
+    input  mem_read_data_t  mem_rd_data_i,
+    output logic            mem_wr_valid_o,
+    output mem_write_t      mem_wr_o,
+    input  logic            mem_wr_ready_i,
+    input  logic            mem_wr_done_valid_i,
+    input  mem_write_done_t mem_wr_done_i,
+
+    // Events for the monitors
+    output entry_mask_t                  txn_done_o,
+    output requester_t  [NumEntries-1:0] txn_requester_o,
+    output stamp_t      [NumEntries-1:0] txn_eligible_o,
+    output stamp_t                       txn_finish_o,
+    output logic                         filter_hit_o,
+    output logic        [           2:0] snoops_sent_o,
+    output logic                         back_inval_o,
+    output logic                         compack_miss_o
+);
+
+  localparam int unsigned NumRounds = 2 * NumEntries;
+  localparam int unsigned RoundIndexWidth = $clog2(NumRounds);
+  localparam int unsigned SlcSetWidth = $clog2(slc_sets(SlcKib));
+
+  // Entry outputs
+  entry_mask_t                    busy;
+  entry_mask_t                    own_claim;
+  line_addr_t    [NumEntries-1:0] line;
+  entry_mask_t                    passed;
+  entry_mask_t                    bi_claim;
+  line_addr_t    [NumEntries-1:0] bi_line;
+  entry_mask_t                    sv_claim;
+  line_addr_t    [NumEntries-1:0] sv_line;
+  entry_mask_t                    released;
+  entry_mask_t                    bi_released;
+  entry_mask_t                    buf_req;
+  requester_t    [NumEntries-1:0] requester;
+  buf_index_t    [NumEntries-1:0] buf_index;
+  entry_mask_t                    lookup_req;
+  lookup_req_t   [NumEntries-1:0] lookup;
+  entry_mask_t                    round_req;
+  snp_round_t    [NumEntries-1:0] round;
+  entry_mask_t                    bi_round_req;
+  snp_round_t    [NumEntries-1:0] bi_round;
+  entry_mask_t                    slc_req;
+  slc_data_req_t [NumEntries-1:0] slc;
+  entry_mask_t                    mem_rd_valid;
+  mem_read_t     [NumEntries-1:0] mem_rd;
+  entry_mask_t                    mem_wr_req;
+  mem_write_t    [NumEntries-1:0] mem_wr;
+  entry_mask_t                    rsp_req;
+  home_rsp_t     [NumEntries-1:0] rsp;
+  entry_mask_t                    dat_req;
+  entry_mask_t                    dat_first;
+  home_dat_t     [NumEntries-1:0] dat;
+  entry_mask_t                    done;
+  stamp_t        [NumEntries-1:0] eligible_stamp;
+  entry_mask_t                    compack_miss;
+
+  // Grants
+  entry_mask_t                    buf_grant;
+  entry_mask_t                    lookup_grant;
+  entry_mask_t                    round_grant;
+  entry_mask_t                    bi_round_grant;
+  entry_mask_t                    slc_grant;
+  entry_mask_t                    mem_wr_grant;
+  entry_mask_t                    rsp_grant;
+  entry_mask_t                    dat_grant;
+
+  // Admission
+  logic                           adm_error;
+
+  assign adm_error = !adm_i.region.hit || !adm_i.region.host_ok || (adm_i.req.op == OpIllegal);
+
+  // Port buffer reads, one per cycle. The port registers the line, so the
+  // shared bus carries the requester read in the previous cycle.
+  entry_mask_t buf_arb_grant;
+  entry_t      buf_arb_index;
+  logic        buf_arb_valid;
+  requester_t  buf_requester_q;
+  line_t       buf_data;
+  line_strb_t  buf_strb;
+  logic        buf_superseded;
+
+  slh_rr_arb #(
+      .NUM_REQ(NumEntries)
+  ) u_buf_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (buf_req),
+      .advance_i    (1'b1),
+      .grant_o      (buf_arb_grant),
+      .grant_index_o(buf_arb_index),
+      .grant_valid_o(buf_arb_valid)
+  );
+
+  assign buf_grant = buf_arb_grant;
+
+  always_comb begin
+    buf_read_o  = '0;
+    buf_index_o = '0;
+    if (buf_arb_valid) begin
+      buf_read_o[requester[buf_arb_index]]  = 1'b1;
+      buf_index_o[requester[buf_arb_index]] = buf_index[buf_arb_index];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_requester_q <= '0;
+    end else begin
+      buf_requester_q <= requester[buf_arb_index];
+    end
+  end
+
+  assign buf_data = buf_data_i[buf_requester_q];
+  assign buf_strb = buf_strb_i[buf_requester_q];
+  assign buf_superseded = buf_superseded_i[buf_requester_q];
+
+  // Lookup requests
+  entry_mask_t lookup_arb_grant;
+  entry_t      lookup_arb_index;
+  logic        lookup_arb_valid;
+
+  slh_rr_arb #(
+      .NUM_REQ(NumEntries)
+  ) u_lookup_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (lookup_req),
+      .advance_i    (lookup_req_ready_i),
+      .grant_o      (lookup_arb_grant),
+      .grant_index_o(lookup_arb_index),
+      .grant_valid_o(lookup_arb_valid)
+  );
+
+  assign lookup_req_valid_o = lookup_arb_valid;
+  assign lookup_req_o = lookup[lookup_arb_index];
+  assign lookup_grant = lookup_req_ready_i ? lookup_arb_grant : '0;
+
+  // Lookup answers for the entries and the chains
+  entry_mask_t lookup_rsp_valid;
+  logic        answer_valid;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      lookup_rsp_valid[e] = lookup_rsp_valid_i && (lookup_rsp_i.entry == entry_t'(e));
+    end
+  end
+
+  assign answer_valid = lookup_rsp_valid_i && (lookup_rsp_i.kind == LookupAccess) &&
+      !lookup_rsp_i.retry;
+
+  // Snoop rounds: own rounds and back-invalidations share one issue slot
+  logic [NumRounds-1:0] round_arb_req;
+  logic [NumRounds-1:0] round_arb_grant;
+  logic [RoundIndexWidth-1:0] round_arb_index;
+  logic round_arb_valid;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      round_arb_req[2*e] = round_req[e];
+      round_arb_req[2*e+1] = bi_round_req[e];
+      round_grant[e] = round_arb_grant[2*e];
+      bi_round_grant[e] = round_arb_grant[2*e+1];
+    end
+  end
+
+  slh_rr_arb #(
+      .NUM_REQ(NumRounds)
+  ) u_round_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (round_arb_req),
+      .advance_i    (1'b1),
+      .grant_o      (round_arb_grant),
+      .grant_index_o(round_arb_index),
+      .grant_valid_o(round_arb_valid)
+  );
+
+  assign round_valid_o = round_arb_valid;
+  assign round_o = round_arb_index[0] ? bi_round[round_arb_index[RoundIndexWidth-1:1]] :
+      round[round_arb_index[RoundIndexWidth-1:1]];
+
+  // SLC data requests
+  entry_mask_t slc_arb_grant;
+  entry_t      slc_arb_index;
+  logic        slc_arb_valid;
+
+  slh_rr_arb #(
+      .NUM_REQ(NumEntries)
+  ) u_slc_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (slc_req),
+      .advance_i    (slc_req_ready_i),
+      .grant_o      (slc_arb_grant),
+      .grant_index_o(slc_arb_index),
+      .grant_valid_o(slc_arb_valid)
+  );
+
+  assign slc_req_valid_o = slc_arb_valid;
+  assign slc_req_o = slc[slc_arb_index];
+  assign slc_grant = slc_req_ready_i ? slc_arb_grant : '0;
+
+  // Memory reads come straight from the lookup answer, one per cycle
+  always_comb begin
+    mem_rd_valid_o = 1'b0;
+    mem_rd_o = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      if (mem_rd_valid[e]) begin
+        mem_rd_valid_o = 1'b1;
+        mem_rd_o = mem_rd[e];
+      end
+    end
+  end
+
+  // Memory writes
+  entry_mask_t mem_arb_grant;
+  entry_t      mem_arb_index;
+  logic        mem_arb_valid;
+
+  slh_rr_arb #(
+      .NUM_REQ(NumEntries)
+  ) u_mem_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (mem_wr_req),
+      .advance_i    (mem_wr_ready_i),
+      .grant_o      (mem_arb_grant),
+      .grant_index_o(mem_arb_index),
+      .grant_valid_o(mem_arb_valid)
+  );
+
+  assign mem_wr_valid_o = mem_arb_valid;
+  assign mem_wr_o = mem_wr[mem_arb_index];
+  assign mem_wr_grant = mem_wr_ready_i ? mem_arb_grant : '0;
+
+  // Entries
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
+    slh_tracker_entry #(
+        .Build(Build),
+        .Index(e)
+    ) u_entry (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .compack_timeout_i  (compack_timeout_i),
+        .alloc_i            (alloc_valid_i && (alloc_entry_i == entry_t'(e))),
+        .adm_valid_i        (adm_valid_i && (adm_i.entry == entry_t'(e))),
+        .adm_i              (adm_i),
+        .released_i         (released[e]),
+        .bi_released_i      (bi_released[e]),
+        .busy_o             (busy[e]),
+        .own_claim_o        (own_claim[e]),
+        .line_o             (line[e]),
+        .passed_o           (passed[e]),
+        .bi_claim_o         (bi_claim[e]),
+        .bi_line_o          (bi_line[e]),
+        .sv_claim_o         (sv_claim[e]),
+        .sv_line_o          (sv_line[e]),
+        .pin_valid_o        (pin_valid_o[e]),
+        .pin_way_o          (pin_way_o[e]),
+        .bi_pin_valid_o     (bi_pin_valid_o[e]),
+        .bi_pin_way_o       (bi_pin_way_o[e]),
+        .buf_req_o          (buf_req[e]),
+        .requester_o        (requester[e]),
+        .buf_index_o        (buf_index[e]),
+        .buf_grant_i        (buf_grant[e]),
+        .buf_data_i         (buf_data),
+        .buf_strb_i         (buf_strb),
+        .buf_superseded_i   (buf_superseded),
+        .lookup_req_o       (lookup_req[e]),
+        .lookup_o           (lookup[e]),
+        .lookup_grant_i     (lookup_grant[e]),
+        .lookup_rsp_valid_i (lookup_rsp_valid[e]),
+        .lookup_rsp_i       (lookup_rsp_i),
+        .round_req_o        (round_req[e]),
+        .round_o            (round[e]),
+        .round_grant_i      (round_grant[e]),
+        .bi_round_req_o     (bi_round_req[e]),
+        .bi_round_o         (bi_round[e]),
+        .bi_round_grant_i   (bi_round_grant[e]),
+        .snp_data_valid_i   (snp_data_valid_i),
+        .snp_data_i         (snp_data_i),
+        .snp_done_valid_i   (snp_done_valid_i),
+        .snp_done_i         (snp_done_i),
+        .slc_req_o          (slc_req[e]),
+        .slc_o              (slc[e]),
+        .slc_grant_i        (slc_grant[e]),
+        .slc_rsp_valid_i    (slc_rsp_valid_i),
+        .slc_rsp_i          (slc_rsp_i),
+        .mem_rd_valid_o     (mem_rd_valid[e]),
+        .mem_rd_o           (mem_rd[e]),
+        .mem_rd_data_valid_i(mem_rd_data_valid_i),
+        .mem_rd_data_i      (mem_rd_data_i),
+        .mem_wr_req_o       (mem_wr_req[e]),
+        .mem_wr_o           (mem_wr[e]),
+        .mem_wr_grant_i     (mem_wr_grant[e]),
+        .rsp_req_o          (rsp_req[e]),
+        .rsp_o              (rsp[e]),
+        .rsp_grant_i        (rsp_grant[e]),
+        .dat_req_o          (dat_req[e]),
+        .dat_first_o        (dat_first[e]),
+        .dat_o              (dat[e]),
+        .dat_grant_i        (dat_grant[e]),
+        .compack_valid_i    (compack_valid_i[requester[e]]),
+        .compack_txn_id_i   (compack_txn_id_i[requester[e]]),
+        .done_o             (done[e]),
+        .eligible_stamp_o   (eligible_stamp[e]),
+        .compack_miss_o     (compack_miss[e])
+    );
+  end
+
+  assign entry_busy_o = busy;
+  assign pin_line_o = line;
+  assign bi_pin_line_o = bi_line;
+  assign entry_line_o = line;
+
+  // Same-line chains
+  slh_tracker_chain u_chain (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .adm_valid_i      (adm_valid_i && !adm_error),
+      .adm_entry_i      (adm_i.entry),
+      .adm_line_i       (adm_i.req.line),
+      .answer_valid_i   (answer_valid),
+      .answer_entry_i   (lookup_rsp_i.entry),
+      .answer_bi_valid_i(lookup_rsp_i.back_inval_valid && (lookup_rsp_i.back_inval_targets != '0)),
+      .answer_bi_line_i (lookup_rsp_i.back_inval_line),
+      .answer_sv_valid_i(lookup_rsp_i.slc_victim_valid && lookup_rsp_i.slc_victim_dirty),
+      .answer_sv_line_i (lookup_rsp_i.slc_victim_line),
+      .own_claim_i      (own_claim),
+      .line_i           (line),
+      .passed_i         (passed),
+      .bi_claim_i       (bi_claim),
+      .bi_line_i        (bi_line),
+      .sv_claim_i       (sv_claim),
+      .sv_line_i        (sv_line),
+      .released_o       (released),
+      .bi_released_o    (bi_released),
+      .waiting_o        (waiting_o)
+  );
+
+  // Responses
+  slh_tracker_reply u_reply (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .requester_i     (requester),
+      .rsp_req_i       (rsp_req),
+      .rsp_i           (rsp),
+      .rsp_grant_o     (rsp_grant),
+      .dat_req_i       (dat_req),
+      .dat_first_i     (dat_first),
+      .dat_i           (dat),
+      .dat_grant_o     (dat_grant),
+      .port_rsp_valid_o(port_rsp_valid_o),
+      .port_rsp_o      (port_rsp_o),
+      .port_dat_valid_o(port_dat_valid_o),
+      .port_dat_o      (port_dat_o)
+  );
+
+  // Events
+  assign txn_done_o = done;
+  assign txn_requester_o = requester;
+  assign txn_eligible_o = eligible_stamp;
+  assign txn_finish_o = now_i;
+  assign filter_hit_o = answer_valid && lookup_rsp_i.filter_used && lookup_rsp_i.filter_hit;
+  assign snoops_sent_o = round_valid_o ? 3'($countones(round_o.targets)) : 3'd0;
+  assign back_inval_o = round_valid_o && round_o.back_inval;
+  assign compack_miss_o = compack_miss != '0;
+
+  // Write responses matter only to clean to physical storage, which waits for
+  // its DRAM write and is not executed by this tracker release.
+  logic unused_wr_done;
+
+  assign unused_wr_done = ^{mem_wr_done_valid_i, mem_wr_done_i, FilterEntries};
+
+  // Checks
+  `SLH_ASSERT(AllocFree, alloc_valid_i |-> !busy[alloc_entry_i])
+  `SLH_ASSERT(AdmitAllocated, adm_valid_i |-> busy[adm_i.entry])
+  `SLH_ASSERT(OneReadPerCycle, $onehot0(mem_rd_valid))
+  `SLH_ASSERT(LookupHeld, lookup_req_valid_o && !lookup_req_ready_i |=> lookup_req_valid_o)
+  `SLH_ASSERT(SlcHeld, slc_req_valid_o && !slc_req_ready_i |=> slc_req_valid_o)
+  `SLH_ASSERT(MemWriteHeld, mem_wr_valid_o && !mem_wr_ready_i |=> mem_wr_valid_o)
+  `SLH_ASSERT(SnoopDoneForOpenRound, snp_done_valid_i |-> busy[snp_done_i.entry])
+  `SLH_ASSERT_KNOWN(LookupValidKnown, lookup_req_valid_o)
+  `SLH_ASSERT_KNOWN(RoundValidKnown, round_valid_o)
+  `SLH_ASSERT_KNOWN(SlcValidKnown, slc_req_valid_o)
+  `SLH_ASSERT_KNOWN(MemValidKnown, mem_wr_valid_o)
+  `SLH_ASSERT_KNOWN(BusyKnown, entry_busy_o)
+
+  // Pinned ways in one set belong to one line
+  logic pin_conflict;
+
+  always_comb begin
+    pin_conflict = 1'b0;
+    for (int a = 0; a < NumEntries; a++) begin
+      for (int b = 0; b < NumEntries; b++) begin
+        if ((a != b) && pin_valid_o[a] && pin_valid_o[b] && (pin_way_o[a] == pin_way_o[b]) &&
+            (line[a][SlcSetWidth-1:0] == line[b][SlcSetWidth-1:0])) begin
+          pin_conflict |= line[a] != line[b];
+        end
+      end
+    end
+  end
+
+  `SLH_ASSERT(PinnedWayHasOneLine, !pin_conflict)
+
+`ifdef SLH_ASSERTS_ON
+  // Every request to a shared resource is granted within a fixed number of
+  // cycles. Cycles in which the resource itself is not ready do not count,
+  // because they are bounded by its own contract.
+  localparam int unsigned WaitLimit = 4 * NumEntries;
+  localparam int unsigned DataWaitLimit = (BeatsPerLine + 1) * NumEntries;
+
+  logic [NumEntries-1:0][7:0] lookup_wait_q;
+  logic [NumEntries-1:0][7:0] round_wait_q;
+  logic [NumEntries-1:0][7:0] slc_wait_q;
+  logic [NumEntries-1:0][7:0] mem_wait_q;
+  logic [NumEntries-1:0][7:0] buf_wait_q;
+  logic [NumEntries-1:0][7:0] rsp_wait_q;
+  logic [NumEntries-1:0][7:0] dat_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_wait_q <= '0;
+      round_wait_q <= '0;
+      slc_wait_q <= '0;
+      mem_wait_q <= '0;
+      buf_wait_q <= '0;
+      rsp_wait_q <= '0;
+      dat_wait_q <= '0;
+    end else begin
+      for (int e = 0; e < NumEntries; e++) begin
+        lookup_wait_q[e] <= (lookup_req[e] && !lookup_grant[e] && lookup_req_ready_i) ?
+            lookup_wait_q[e] + 8'd1 : (lookup_grant[e] ? 8'd0 : lookup_wait_q[e]);
+        round_wait_q[e] <= ((round_req[e] && !round_grant[e]) ||
+            (bi_round_req[e] && !bi_round_grant[e])) ? round_wait_q[e] + 8'd1 : 8'd0;
+        slc_wait_q[e] <= (slc_req[e] && !slc_grant[e]) ? slc_wait_q[e] + 8'd1 : 8'd0;
+        mem_wait_q[e] <= (mem_wr_req[e] && !mem_wr_grant[e] && mem_wr_ready_i) ?
+            mem_wait_q[e] + 8'd1 : (mem_wr_grant[e] ? 8'd0 : mem_wait_q[e]);
+        buf_wait_q[e] <= (buf_req[e] && !buf_grant[e]) ? buf_wait_q[e] + 8'd1 : 8'd0;
+        rsp_wait_q[e] <= (rsp_req[e] && !rsp_grant[e]) ? rsp_wait_q[e] + 8'd1 : 8'd0;
+        dat_wait_q[e] <= (dat_req[e] && !dat_grant[e]) ? dat_wait_q[e] + 8'd1 : 8'd0;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_bound
+    `SLH_ASSERT(LookupGrantBounded, lookup_wait_q[e] < 8'(WaitLimit))
+    `SLH_ASSERT(RoundGrantBounded, round_wait_q[e] < 8'(2 * NumRounds))
+    `SLH_ASSERT(SlcGrantBounded, slc_wait_q[e] < 8'(2 * WaitLimit))
+    `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] < 8'(WaitLimit))
+    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] < 8'(WaitLimit))
+    `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < 8'(WaitLimit))
+    `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] < 8'(DataWaitLimit))
+  end
+`endif
+
+endmodule

@@ -1,0 +1,192 @@
+// Same-line chains of the tracker
+//
+// Every entry claims its own line from admission until it finishes with it,
+// and may later claim a back-invalidation line and a dirty SLC victim line.
+// A new entry waits for every live claim on its line, so entries on one line
+// run in admission order. A back-invalidation waits for the entries on its
+// line that have passed the lookup, and the ones that have not wait for it.
+`include "slh_assert.svh"
+
+module slh_tracker_chain
+  import slh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // New entry, not an error
+    input logic       adm_valid_i,
+    input entry_t     adm_entry_i,
+    input line_addr_t adm_line_i,
+
+    // Lookup answer of an access that was not sent back
+    input logic       answer_valid_i,
+    input entry_t     answer_entry_i,
+    input logic       answer_bi_valid_i,
+    input line_addr_t answer_bi_line_i,
+    input logic       answer_sv_valid_i,
+    input line_addr_t answer_sv_line_i,
+
+    // Claims held by the entries
+    input logic       [NumEntries-1:0] own_claim_i,
+    input line_addr_t [NumEntries-1:0] line_i,
+    input logic       [NumEntries-1:0] passed_i,
+    input logic       [NumEntries-1:0] bi_claim_i,
+    input line_addr_t [NumEntries-1:0] bi_line_i,
+    input logic       [NumEntries-1:0] sv_claim_i,
+    input line_addr_t [NumEntries-1:0] sv_line_i,
+
+    output logic [NumEntries-1:0] released_o,
+    output logic [NumEntries-1:0] bi_released_o,
+    output logic [NumEntries-1:0] waiting_o
+);
+
+  // Row e lists the entries that e waits for, by the kind of claim
+  entry_mask_t [NumEntries-1:0] wait_own_q;
+  entry_mask_t [NumEntries-1:0] wait_bi_q;
+  entry_mask_t [NumEntries-1:0] wait_sv_q;
+  entry_mask_t [NumEntries-1:0] bi_wait_own_q;
+  entry_mask_t [NumEntries-1:0] bi_wait_sv_q;
+
+  entry_mask_t [NumEntries-1:0] wait_own_set;
+  entry_mask_t [NumEntries-1:0] wait_bi_set;
+  entry_mask_t [NumEntries-1:0] wait_sv_set;
+  entry_mask_t [NumEntries-1:0] bi_wait_own_set;
+  entry_mask_t [NumEntries-1:0] bi_wait_sv_set;
+
+  // Compares
+  entry_mask_t adm_hit_own;
+  entry_mask_t adm_hit_bi;
+  entry_mask_t adm_hit_sv;
+  entry_mask_t bi_hit_own;
+  entry_mask_t bi_hit_sv;
+  entry_mask_t sv_hit_own;
+
+  always_comb begin
+    for (int x = 0; x < NumEntries; x++) begin
+      adm_hit_own[x] = own_claim_i[x] && (line_i[x] == adm_line_i);
+      adm_hit_bi[x]  = bi_claim_i[x] && (bi_line_i[x] == adm_line_i);
+      adm_hit_sv[x]  = sv_claim_i[x] && (sv_line_i[x] == adm_line_i);
+      bi_hit_own[x]  = own_claim_i[x] && (line_i[x] == answer_bi_line_i);
+      bi_hit_sv[x]   = sv_claim_i[x] && (sv_line_i[x] == answer_bi_line_i);
+      sv_hit_own[x]  = own_claim_i[x] && (line_i[x] == answer_sv_line_i);
+    end
+  end
+
+  // Claims made by this cycle's lookup answer also count for the new entry
+  logic new_bi;
+  logic new_sv;
+
+  assign new_bi = answer_valid_i && answer_bi_valid_i;
+  assign new_sv = answer_valid_i && answer_sv_valid_i;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      wait_own_set[e] = '0;
+      wait_bi_set[e] = '0;
+      wait_sv_set[e] = '0;
+      bi_wait_own_set[e] = '0;
+      bi_wait_sv_set[e] = '0;
+
+      // New entry behind every claim on its line
+      if (adm_valid_i && (adm_entry_i == entry_t'(e))) begin
+        wait_own_set[e] = adm_hit_own;
+        wait_bi_set[e]  = adm_hit_bi;
+        wait_sv_set[e]  = adm_hit_sv;
+        if (new_bi && (answer_bi_line_i == adm_line_i)) begin
+          wait_bi_set[e][answer_entry_i] = 1'b1;
+        end
+        if (new_sv && (answer_sv_line_i == adm_line_i)) begin
+          wait_sv_set[e][answer_entry_i] = 1'b1;
+        end
+        wait_own_set[e][e] = 1'b0;
+      end
+
+      // Entries on a victim line that have not passed the lookup wait for it.
+      // One still inside the pipeline gets a retry from the lookup.
+      if (new_bi && bi_hit_own[e] && !passed_i[e] && (answer_entry_i != entry_t'(e))) begin
+        wait_bi_set[e][answer_entry_i] = 1'b1;
+      end
+      if (new_sv && sv_hit_own[e] && !passed_i[e] && (answer_entry_i != entry_t'(e))) begin
+        wait_sv_set[e][answer_entry_i] = 1'b1;
+      end
+
+      // The back-invalidation goes behind the entries that have passed
+      if (new_bi && (answer_entry_i == entry_t'(e))) begin
+        bi_wait_own_set[e] = bi_hit_own & passed_i;
+        bi_wait_sv_set[e] = bi_hit_sv;
+        bi_wait_own_set[e][e] = 1'b0;
+        bi_wait_sv_set[e][e] = 1'b0;
+      end
+    end
+  end
+
+  // A bit stays while the claim it waits for is held
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_own_q <= '0;
+      wait_bi_q <= '0;
+      wait_sv_q <= '0;
+      bi_wait_own_q <= '0;
+      bi_wait_sv_q <= '0;
+    end else begin
+      for (int e = 0; e < NumEntries; e++) begin
+        wait_own_q[e] <= (wait_own_q[e] & own_claim_i) | wait_own_set[e];
+        wait_bi_q[e] <= (wait_bi_q[e] & bi_claim_i) | wait_bi_set[e];
+        wait_sv_q[e] <= (wait_sv_q[e] & sv_claim_i) | wait_sv_set[e];
+        bi_wait_own_q[e] <= (bi_wait_own_q[e] & own_claim_i) | bi_wait_own_set[e];
+        bi_wait_sv_q[e] <= (bi_wait_sv_q[e] & sv_claim_i) | bi_wait_sv_set[e];
+      end
+    end
+  end
+
+  // Release
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      released_o[e] = own_claim_i[e] && (wait_own_q[e] == '0) && (wait_bi_q[e] == '0) &&
+          (wait_sv_q[e] == '0);
+      bi_released_o[e] = (bi_wait_own_q[e] == '0) && (bi_wait_sv_q[e] == '0);
+      waiting_o[e] = own_claim_i[e] && !passed_i[e] &&
+          ((wait_own_q[e] != '0) || (wait_bi_q[e] != '0));
+    end
+  end
+
+  // Checks
+  entry_mask_t [NumEntries-1:0] waits_for;
+  logic                         self_wait;
+  logic                         mutual_wait;
+  logic                         shared_release;
+  logic                         bi_meets_holder;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      waits_for[e] = wait_own_q[e] | wait_bi_q[e] | wait_sv_q[e];
+    end
+    self_wait = 1'b0;
+    mutual_wait = 1'b0;
+    shared_release = 1'b0;
+    bi_meets_holder = 1'b0;
+    for (int e = 0; e < NumEntries; e++) begin
+      self_wait |= waits_for[e][e] || bi_wait_own_q[e][e] || bi_wait_sv_q[e][e];
+      for (int f = 0; f < NumEntries; f++) begin
+        if (e != f) begin
+          mutual_wait |= waits_for[e][f] && waits_for[f][e];
+          shared_release |= released_o[e] && released_o[f] && (line_i[e] == line_i[f]);
+          bi_meets_holder |= bi_claim_i[e] && bi_released_o[e] && released_o[f] && passed_i[f] &&
+              (bi_line_i[e] == line_i[f]);
+        end
+      end
+    end
+  end
+
+  `SLH_ASSERT(NoSelfWait, !self_wait)
+  `SLH_ASSERT(ChainsAcyclic, !mutual_wait)
+  `SLH_ASSERT(OneReleasedEntryPerLine, !shared_release)
+  `SLH_ASSERT(BackInvalAloneOnLine, !bi_meets_holder)
+  `SLH_ASSERT(
+      AdmittedEntryHoldsNothing,
+      adm_valid_i |-> !own_claim_i[adm_entry_i] && !bi_claim_i[adm_entry_i] && !sv_claim_i[adm_entry_i])
+  `SLH_ASSERT(AnswerFromLiveEntry, answer_valid_i |-> own_claim_i[answer_entry_i])
+  `SLH_COVER(EntryChained, adm_valid_i && (adm_hit_own != '0))
+  `SLH_COVER(EntryBehindBackInval, new_bi && ((bi_hit_own & ~passed_i) != '0))
+
+endmodule

@@ -1,0 +1,134 @@
+// Response channels of the tracker toward the requester ports
+//
+// Each requester has a dataless response channel and a data channel, both
+// always accepted. Entries of one requester take turns round-robin, and a data
+// line keeps its port from the first beat to the last so lines never mix.
+`include "slh_assert.svh"
+
+module slh_tracker_reply
+  import slh_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  requester_t [NumEntries-1:0] requester_i,
+    input  logic       [NumEntries-1:0] rsp_req_i,
+    input  home_rsp_t  [NumEntries-1:0] rsp_i,
+    output logic       [NumEntries-1:0] rsp_grant_o,
+    input  logic       [NumEntries-1:0] dat_req_i,
+    input  logic       [NumEntries-1:0] dat_first_i,
+    input  home_dat_t  [NumEntries-1:0] dat_i,
+    output logic       [NumEntries-1:0] dat_grant_o,
+
+    output logic      [NumRequesters-1:0] port_rsp_valid_o,
+    output home_rsp_t [NumRequesters-1:0] port_rsp_o,
+    output logic      [NumRequesters-1:0] port_dat_valid_o,
+    output home_dat_t [NumRequesters-1:0] port_dat_o
+);
+
+  localparam beat_index_t LastBeat = beat_index_t'(BeatsPerLine - 1);
+
+  entry_mask_t [NumRequesters-1:0] rsp_grant;
+  entry_mask_t [NumRequesters-1:0] dat_grant;
+  logic        [NumRequesters-1:0] lock_q;
+  entry_t      [NumRequesters-1:0] owner_q;
+
+  for (genvar r = 0; r < NumRequesters; r++) begin : gen_port
+    entry_mask_t rsp_mask;
+    entry_mask_t start_mask;
+    entry_mask_t start_grant;
+    entry_t      start_index;
+    logic        start_valid;
+    logic        rsp_valid;
+    entry_t      rsp_index;
+
+    always_comb begin
+      for (int e = 0; e < NumEntries; e++) begin
+        rsp_mask[e]   = rsp_req_i[e] && (requester_i[e] == requester_t'(r));
+        start_mask[e] = dat_req_i[e] && dat_first_i[e] && (requester_i[e] == requester_t'(r));
+      end
+    end
+
+    slh_rr_arb #(
+        .NUM_REQ(NumEntries)
+    ) u_rsp_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (rsp_mask),
+        .advance_i    (1'b1),
+        .grant_o      (rsp_grant[r]),
+        .grant_index_o(rsp_index),
+        .grant_valid_o(rsp_valid)
+    );
+
+    slh_rr_arb #(
+        .NUM_REQ(NumEntries)
+    ) u_dat_arb (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .req_i        (lock_q[r] ? '0 : start_mask),
+        .advance_i    (1'b1),
+        .grant_o      (start_grant),
+        .grant_index_o(start_index),
+        .grant_valid_o(start_valid)
+    );
+
+    // A started line owns the channel until its last beat
+    always_comb begin
+      dat_grant[r] = start_grant;
+      if (lock_q[r]) begin
+        dat_grant[r] = '0;
+        dat_grant[r][owner_q[r]] = dat_req_i[owner_q[r]];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lock_q[r]  <= 1'b0;
+        owner_q[r] <= '0;
+      end else if (lock_q[r]) begin
+        if (dat_req_i[owner_q[r]] && (dat_i[owner_q[r]].beat == LastBeat)) begin
+          lock_q[r] <= 1'b0;
+        end
+      end else if (start_valid) begin
+        lock_q[r]  <= 1'b1;
+        owner_q[r] <= start_index;
+      end
+    end
+
+    assign port_rsp_valid_o[r] = rsp_valid;
+    assign port_rsp_o[r] = rsp_valid ? rsp_i[rsp_index] : '0;
+    assign port_dat_valid_o[r] = dat_grant[r] != '0;
+
+    always_comb begin
+      port_dat_o[r] = '0;
+      if (lock_q[r]) begin
+        port_dat_o[r] = dat_i[owner_q[r]];
+      end else if (start_valid) begin
+        port_dat_o[r] = dat_i[start_index];
+      end
+    end
+
+    `SLH_ASSERT(LockedOwnerKeepsSending, lock_q[r] |-> dat_req_i[owner_q[r]])
+    `SLH_ASSERT(LockedOwnerOnPort, lock_q[r] |-> requester_i[owner_q[r]] == requester_t'(r))
+    `SLH_ASSERT(
+        BeatsInOrder,
+        port_dat_valid_o[r] && lock_q[r] |-> port_dat_o[r].beat == $past(port_dat_o[r].beat) + 1'b1)
+    `SLH_ASSERT(LineStartsAtBeatZero,
+                port_dat_valid_o[r] && !lock_q[r] |-> port_dat_o[r].beat == '0)
+  end
+
+  // Grants back to the entries
+  always_comb begin
+    rsp_grant_o = '0;
+    dat_grant_o = '0;
+    for (int r = 0; r < NumRequesters; r++) begin
+      rsp_grant_o |= rsp_grant[r];
+      dat_grant_o |= dat_grant[r];
+    end
+  end
+
+  `SLH_ASSERT(RspGrantToRequester, (rsp_grant_o & ~rsp_req_i) == '0)
+  `SLH_ASSERT(DatGrantToRequester, (dat_grant_o & ~dat_req_i) == '0)
+
+endmodule
