@@ -192,17 +192,39 @@ module slh_tracker
   assign buf_strb = buf_strb_i[buf_requester_q];
   assign buf_superseded = buf_superseded_i[buf_requester_q];
 
-  // Lookup requests
+  // Lookup requests. The pipeline wants a request held until it is taken,
+  // so a stalled winner keeps the slot.
+  entry_mask_t lookup_arb_req;
   entry_mask_t lookup_arb_grant;
   entry_t      lookup_arb_index;
   logic        lookup_arb_valid;
+  logic        lookup_stall_q;
+  entry_t      lookup_stall_index_q;
+
+  always_comb begin
+    lookup_arb_req = lookup_req;
+    if (lookup_stall_q) begin
+      lookup_arb_req = '0;
+      lookup_arb_req[lookup_stall_index_q] = lookup_req[lookup_stall_index_q];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_stall_q <= 1'b0;
+      lookup_stall_index_q <= '0;
+    end else begin
+      lookup_stall_q <= lookup_arb_valid && !lookup_req_ready_i;
+      lookup_stall_index_q <= lookup_arb_index;
+    end
+  end
 
   slh_rr_arb #(
       .NUM_REQ(NumEntries)
   ) u_lookup_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (lookup_req),
+      .req_i        (lookup_arb_req),
       .advance_i    (lookup_req_ready_i),
       .grant_o      (lookup_arb_grant),
       .grant_index_o(lookup_arb_index),
@@ -223,8 +245,8 @@ module slh_tracker
     end
   end
 
-  assign answer_valid = lookup_rsp_valid_i && (lookup_rsp_i.kind == LookupAccess) &&
-      !lookup_rsp_i.retry;
+  assign answer_valid = lookup_rsp_valid_i && !lookup_rsp_i.retry &&
+      ((lookup_rsp_i.kind == LookupAccess) || (lookup_rsp_i.kind == LookupFilterRewrite));
 
   // Snoop rounds: own rounds and back-invalidations share one issue slot
   logic [NumRounds-1:0] round_arb_req;
@@ -439,7 +461,8 @@ module slh_tracker
   assign txn_requester_o = requester;
   assign txn_eligible_o = eligible_stamp;
   assign txn_finish_o = now_i;
-  assign filter_hit_o = answer_valid && lookup_rsp_i.filter_used && lookup_rsp_i.filter_hit;
+  assign filter_hit_o = answer_valid && (lookup_rsp_i.kind == LookupAccess) &&
+      lookup_rsp_i.filter_used && lookup_rsp_i.filter_hit;
   assign snoops_sent_o = round_valid_o ? 3'($countones(round_o.targets)) : 3'd0;
   assign back_inval_o = round_valid_o && round_o.back_inval;
   assign compack_miss_o = compack_miss != '0;
@@ -454,7 +477,9 @@ module slh_tracker
   `SLH_ASSERT(AllocFree, alloc_valid_i |-> !busy[alloc_entry_i])
   `SLH_ASSERT(AdmitAllocated, adm_valid_i |-> busy[adm_i.entry])
   `SLH_ASSERT(OneReadPerCycle, $onehot0(mem_rd_valid))
-  `SLH_ASSERT(LookupHeld, lookup_req_valid_o && !lookup_req_ready_i |=> lookup_req_valid_o)
+  `SLH_ASSERT(LookupHeld,
+              lookup_req_valid_o && !lookup_req_ready_i |=> lookup_req_valid_o && $stable
+              (lookup_req_o))
   `SLH_ASSERT(SlcHeld, slc_req_valid_o && !slc_req_ready_i |=> slc_req_valid_o)
   `SLH_ASSERT(MemWriteHeld, mem_wr_valid_o && !mem_wr_ready_i |=> mem_wr_valid_o)
   `SLH_ASSERT(SnoopDoneForOpenRound, snp_done_valid_i |-> busy[snp_done_i.entry])

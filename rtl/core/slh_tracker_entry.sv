@@ -11,6 +11,7 @@
 module slh_tracker_entry
   import slh_pkg::*;
   import slh_core_pkg::*;
+  import slh_tracker_pkg::*;
 #(
     parameter build_e      Build = BuildHn,
     parameter int unsigned Index = 0
@@ -117,45 +118,6 @@ module slh_tracker_entry
     PhaseRun       = 3'd4
   } phase_e;
 
-  // Class decode
-  function automatic logic is_read(op_e op, logic lost);
-    return (op == OpReadShared) || (op == OpReadUnique) || (op == OpIoRead) ||
-        (op == OpNsRead) || ((op == OpCleanUnique) && lost);
-  endfunction
-
-  function automatic logic is_io_write(op_e op);
-    return (op == OpIoWrite) || (op == OpNsWrite);
-  endfunction
-
-  function automatic logic is_write_back(op_e op);
-    return (op == OpWriteBackFull) || (op == OpWriteCleanFull);
-  endfunction
-
-  function automatic logic takes_buffer(op_e op);
-    return is_io_write(op) || is_write_back(op);
-  endfunction
-
-  function automatic logic takes_compack(op_e op, requester_t requester);
-    return (Build == BuildHn) && (32'(requester) < NumClusters) && ((op == OpReadShared) || (op == OpReadUnique) ||
-        (op == OpCleanUnique) || (op == OpMakeUnique));
-  endfunction
-
-  function automatic logic [LineWidth-1:0] byte_mask(line_strb_t strb);
-    logic [LineWidth-1:0] mask;
-    for (int b = 0; b < LineBytes; b++) begin
-      mask[8*b+:8] = {8{strb[b]}};
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [LineWidth-1:0] beat_mask(logic [BeatsPerLine-1:0] beats);
-    logic [LineWidth-1:0] mask;
-    for (int b = 0; b < BeatsPerLine; b++) begin
-      mask[BeatWidth*b+:BeatWidth] = {BeatWidth{beats[b]}};
-    end
-    return mask;
-  endfunction
-
   // Transaction record
   phase_e                           phase_q;
   requester_t                       requester_q;
@@ -242,6 +204,7 @@ module slh_tracker_entry
   logic                             rsp_here;
   logic                             rsp_access;
   logic                             rsp_retry;
+  logic                             rsp_rewrite;
   logic                             done_own;
   logic                             done_bi;
   logic                             slc_rsp_here;
@@ -255,6 +218,7 @@ module slh_tracker_entry
   assign rsp_here = lookup_rsp_valid_i && lookup_busy_q;
   assign rsp_access = rsp_here && (lookup_kind_q == LookupAccess) && !lookup_rsp_i.retry;
   assign rsp_retry = rsp_here && lookup_rsp_i.retry;
+  assign rsp_rewrite = rsp_here && (lookup_kind_q == LookupFilterRewrite) && !lookup_rsp_i.retry;
   assign done_own = snp_done_valid_i && (snp_done_i.entry == ThisEntry) && !snp_done_i.back_inval &&
       round_busy_q;
   assign done_bi = snp_done_valid_i && (snp_done_i.entry == ThisEntry) && snp_done_i.back_inval &&
@@ -288,10 +252,6 @@ module slh_tracker_entry
   logic settle;
   logic timed_out;
   logic base_whole;
-  logic have_line;
-  logic dirty_snoop;
-  logic slc_target;
-  logic dram_failed;
 
   assign round_settled = !round_need_q && !round_busy_q;
   assign read_settled = !slc_read_need_q && !slc_read_busy_q;
@@ -300,12 +260,7 @@ module slh_tracker_entry
   assign settle = (phase_q == PhaseRun) && own_claim_q && !resolved_q && round_settled &&
       read_settled && dram_settled;
   assign base_whole = (base_beats_q == '1) && !dram_err_q;
-  assign have_line = snoop_line_q || base_whole;
-  assign dirty_snoop = snoop_line_q && snoop_dirty_q;
-  assign slc_target = result_q.slc_hit || result_q.slc_fill;
-  assign dram_failed = dram_err_q && !snoop_line_q;
 
-  // Decision taken once the transaction has settled
   logic          decide_write;
   logic          decide_write_slc;
   line_strb_t    decide_strb;
@@ -318,85 +273,30 @@ module slh_tracker_entry
   cluster_mask_t new_presence;
   logic          new_owner_valid;
 
-  always_comb begin
-    decide_write = 1'b0;
-    decide_write_slc = 1'b0;
-    decide_strb = '1;
-    decide_merge = 1'b0;
-    decide_drop = 1'b0;
-    decide_rewrite = 1'b0;
-    decide_data = 1'b0;
-    decide_err = ErrOkay;
-    decide_state = result_q.grant_valid ? result_q.grant_state : StateI;
-
-    if (timed_out) begin
-      // Dirty data that arrived in time goes to memory, so the SLC way it
-      // would have used is dropped rather than marked dirty afterwards.
-      decide_err = ErrNonData;
-      decide_state = StateI;
-      decide_rewrite = result_q.filter_used;
-      if (dirty_snoop) begin
-        decide_write = 1'b1;
-        decide_drop  = slc_target;
-      end else begin
-        decide_drop = result_q.slc_fill;
-      end
-    end else if (is_read(op_q, result_q.requester_lost)) begin
-      if (dram_failed) begin
-        decide_err   = ErrData;
-        decide_state = StateI;
-        decide_drop  = result_q.slc_fill;
-      end else begin
-        decide_data = 1'b1;
-        if (!result_q.grant_valid) begin
-          decide_state = snoop_dirty_q ? StateUD : StateUC;
-        end
-        decide_write = result_q.slc_fill;
-        decide_write_slc = 1'b1;
-      end
-    end else if (is_io_write(op_q)) begin
-      decide_state = StateI;
-      decide_merge = 1'b1;
-      if (result_q.slc_fill && !full_line_q && !have_line) begin
-        // No base line for the new way: post the strobed bytes to memory
-        decide_err   = dram_failed ? ErrData : ErrOkay;
-        decide_write = 1'b1;
-        decide_strb  = wmask_q;
-        decide_drop  = 1'b1;
-      end else begin
-        decide_write = 1'b1;
-        decide_write_slc = slc_target;
-        decide_strb = (have_line || full_line_q) ? '1 : wmask_q;
-      end
-    end else if (is_write_back(op_q)) begin
-      decide_state = StateI;
-      decide_merge = 1'b1;
-      decide_write = !superseded_q;
-      decide_write_slc = slc_target;
-      decide_drop = superseded_q && result_q.slc_fill;
-    end else if (op_q == OpEvict) begin
-      decide_state = StateI;
-    end else begin
-      // CleanUnique, MakeUnique and the clean operations
-      if (dirty_snoop && result_q.snoop_dirty_to_slc) begin
-        decide_write = 1'b1;
-        decide_write_slc = slc_target;
-      end else begin
-        decide_drop = result_q.slc_fill;
-      end
-    end
-  end
-
-  // Filter state after a timeout
-  always_comb begin
-    new_presence = (result_q.filter_presence & ~result_q.snoop_targets) | snoop_kept_q |
-        snoop_late_q;
-    new_owner_valid = 1'b0;
-    if (result_q.filter_owner_valid) begin
-      new_owner_valid = !result_q.snoop_targets[result_q.filter_owner] ||
-          snoop_late_q[result_q.filter_owner] || snoop_kept_q[result_q.filter_owner];
-    end
-  end
+  slh_tracker_decide u_decide (
+      .op_i         (op_q),
+      .result_i     (result_q),
+      .superseded_i (superseded_q),
+      .full_line_i  (full_line_q),
+      .wmask_i      (wmask_q),
+      .snoop_line_i (snoop_line_q),
+      .snoop_dirty_i(snoop_dirty_q),
+      .snoop_late_i (snoop_late_q),
+      .snoop_kept_i (snoop_kept_q),
+      .base_whole_i (base_whole),
+      .dram_err_i   (dram_err_q),
+      .write_o      (decide_write),
+      .write_slc_o  (decide_write_slc),
+      .strb_o       (decide_strb),
+      .merge_o      (decide_merge),
+      .drop_o       (decide_drop),
+      .rewrite_o    (decide_rewrite),
+      .data_o       (decide_data),
+      .err_o        (decide_err),
+      .state_o      (decide_state),
+      .presence_o   (new_presence),
+      .owner_valid_o(new_owner_valid)
+  );
 
   // Work still owed on the own line
   logic line_work;
@@ -427,9 +327,40 @@ module slh_tracker_entry
   assign want_access = (phase_q == PhaseQueued) && released_i && !buf_need_q && !buf_capture_q &&
       !lookup_busy_q;
   assign want_bi_lookup = (phase_q == PhaseRun) && bi_lookup_need_q && !lookup_busy_q;
-  assign want_rewrite = (phase_q == PhaseRun) && rewrite_need_q && !lookup_busy_q;
+  assign want_rewrite = (phase_q == PhaseRun) && rewrite_need_q && !bi_claim_q && !lookup_busy_q;
   assign want_drop = (phase_q == PhaseRun) && drop_need_q && !write_need_q && !lookup_busy_q;
-  assign lookup_req_o = want_access || want_bi_lookup || want_rewrite || want_drop;
+
+  // A request the pipeline did not take is offered again unchanged, even if
+  // the entry was sent back to wait meanwhile. The lookup then retries it.
+  logic         lookup_hold_q;
+  lookup_kind_e lookup_hold_kind_q;
+  logic         pick_access;
+  logic         pick_bi_lookup;
+  logic         pick_rewrite;
+  logic         pick_drop;
+
+  always_comb begin
+    pick_access = 1'b0;
+    pick_bi_lookup = 1'b0;
+    pick_rewrite = 1'b0;
+    pick_drop = 1'b0;
+    if (lookup_hold_q) begin
+      pick_access = lookup_hold_kind_q == LookupAccess;
+      pick_bi_lookup = lookup_hold_kind_q == LookupSlcDirty;
+      pick_rewrite = lookup_hold_kind_q == LookupFilterRewrite;
+      pick_drop = lookup_hold_kind_q == LookupSlcDrop;
+    end else if (want_access) begin
+      pick_access = 1'b1;
+    end else if (want_bi_lookup) begin
+      pick_bi_lookup = 1'b1;
+    end else if (want_rewrite) begin
+      pick_rewrite = 1'b1;
+    end else begin
+      pick_drop = want_drop;
+    end
+  end
+
+  assign lookup_req_o = pick_access || pick_bi_lookup || pick_rewrite || pick_drop;
 
   always_comb begin
     lookup_o = '0;
@@ -446,12 +377,12 @@ module slh_tracker_entry
     lookup_o.rewrite_owner_valid = rewrite_owner_valid_q;
     lookup_o.rewrite_owner = rewrite_owner_q;
     lookup_o.slc_way = result_q.slc_way;
-    if (want_access) begin
+    if (pick_access) begin
       lookup_o.kind = LookupAccess;
-    end else if (want_bi_lookup) begin
+    end else if (pick_bi_lookup) begin
       lookup_o.kind = LookupSlcDirty;
       lookup_o.line = bi_line_q;
-    end else if (want_rewrite) begin
+    end else if (pick_rewrite) begin
       lookup_o.kind = LookupFilterRewrite;
     end else begin
       lookup_o.kind = LookupSlcDrop;
@@ -579,6 +510,8 @@ module slh_tracker_entry
       full_line_q <= 1'b0;
       lookup_busy_q <= 1'b0;
       lookup_kind_q <= LookupAccess;
+      lookup_hold_q <= 1'b0;
+      lookup_hold_kind_q <= LookupAccess;
       result_q <= '0;
     end else begin
       if (alloc_i) begin
@@ -617,10 +550,12 @@ module slh_tracker_entry
         full_line_q  <= is_write_back(op_q) || (buf_strb_i == '1);
       end
 
+      lookup_hold_q <= lookup_req_o && !lookup_grant_i;
+      lookup_hold_kind_q <= lookup_o.kind;
       if (lookup_req_o && lookup_grant_i) begin
         lookup_busy_q <= 1'b1;
         lookup_kind_q <= lookup_o.kind;
-        if (want_access) begin
+        if (pick_access) begin
           phase_q <= PhaseLookup;
         end
       end
@@ -776,7 +711,10 @@ module slh_tracker_entry
       bi_write_slc_q <= 1'b0;
       bi_way_q <= '0;
     end else begin
-      if (rsp_access && lookup_rsp_i.back_inval_valid && (lookup_rsp_i.back_inval_targets != '0)) begin
+      // A rewrite can allocate again, so it may bring a back-invalidation too.
+      // It is issued only while no other one is open.
+      if ((rsp_access || rsp_rewrite) && lookup_rsp_i.back_inval_valid &&
+          (lookup_rsp_i.back_inval_targets != '0)) begin
         bi_claim_q <= 1'b1;
         bi_line_q <= lookup_rsp_i.back_inval_line;
         bi_targets_q <= lookup_rsp_i.back_inval_targets;
@@ -797,7 +735,7 @@ module slh_tracker_entry
         end
       end
 
-      if (lookup_req_o && lookup_grant_i && !want_access && want_bi_lookup) begin
+      if (lookup_req_o && lookup_grant_i && pick_bi_lookup) begin
         bi_lookup_need_q <= 1'b0;
       end
       if (rsp_here && (lookup_kind_q == LookupSlcDirty)) begin
@@ -847,7 +785,7 @@ module slh_tracker_entry
         dat_beat_q <= '0;
         state_q <= StateI;
         err_q <= !adm_i.region.hit ? ErrDecode : ErrNonData;
-        compack_need_q <= takes_compack(adm_i.req.op, adm_i.requester);
+        compack_need_q <= takes_compack(Build, adm_i.req.op, adm_i.requester);
         compack_timer_q <= '0;
         write_merge_q <= 1'b0;
       end
@@ -873,12 +811,11 @@ module slh_tracker_entry
         write_need_q <= 1'b0;
       end
 
-      if (lookup_req_o && lookup_grant_i && !want_access && !want_bi_lookup) begin
-        if (want_rewrite) begin
-          rewrite_need_q <= 1'b0;
-        end else begin
-          drop_need_q <= 1'b0;
-        end
+      if (lookup_req_o && lookup_grant_i && pick_rewrite) begin
+        rewrite_need_q <= 1'b0;
+      end
+      if (lookup_req_o && lookup_grant_i && pick_drop) begin
+        drop_need_q <= 1'b0;
       end
       if (rsp_retry && (lookup_kind_q == LookupFilterRewrite)) begin
         rewrite_need_q <= 1'b1;
@@ -960,8 +897,8 @@ module slh_tracker_entry
   `SLH_ASSERT(AdmissionFollowsAlloc, adm_valid_i |-> phase_q == PhaseAllocated)
   `SLH_ASSERT(LookupAnswerExpected,
               lookup_rsp_valid_i && (lookup_rsp_i.entry == ThisEntry) |-> lookup_busy_q)
-  `SLH_ASSERT(RetryOnlyAccessOrBiLookup,
-              rsp_retry |-> (lookup_kind_q == LookupAccess) || (lookup_kind_q == LookupSlcDirty))
+  `SLH_ASSERT(NoRetryForWayUpdates, rsp_retry |-> (lookup_kind_q != LookupSlcDrop))
+  `SLH_ASSERT(RewriteWithBiSlotFree, rsp_rewrite && lookup_rsp_i.back_inval_valid |-> !bi_claim_q)
   `SLH_ASSERT(AnsweredAccessWasReleased, rsp_access |-> released_i)
   `SLH_ASSERT(SnoopDataOnlyForOpenRound, (snoop_beat_now != '0) |-> round_busy_q)
   `SLH_ASSERT(BiDataOnlyForOpenRound, (bi_beat_now != '0) |-> bi_round_busy_q)
