@@ -1,0 +1,242 @@
+"""DRAM controller model on the home's AXI4 master, with bounded latency."""
+
+import random
+from dataclasses import dataclass, field
+
+from model.encodings import LINE_BYTES, AxiResp, initial_line, line_of
+
+READ_LIMIT = 40
+WRITE_LIMIT = 40
+
+
+@dataclass
+class Read:
+    ident: int
+    line: int
+    valid_since: int
+    accepted: int
+    start: int
+    data: bytes
+    resp: AxiResp
+    beat: int = 0
+    stalled: int = 0
+
+
+@dataclass
+class Write:
+    line: int
+    valid_since: int
+    accepted: int
+    beats: list = field(default_factory=list)
+    due: int = None
+    resp: AxiResp = AxiResp.OKAY
+
+
+class Pins:
+    def __init__(self, dut):
+        self.dut = dut
+        self.handles = {}
+        self.last = {}
+
+    def read(self, name):
+        if name not in self.handles:
+            self.handles[name] = getattr(self.dut, "dram_" + name)
+        return int(self.handles[name].value)
+
+    def write(self, name, value):
+        if self.last.get(name) != value:
+            if name not in self.handles:
+                self.handles[name] = getattr(self.dut, "dram_" + name)
+            self.handles[name].value = value
+            self.last[name] = value
+
+
+class DramModel:
+    """Reads return their last beat and writes their response within the
+    limits, counted from the first cycle of ARVALID or AWVALID. Cycles in
+    which the home holds RREADY low do not count. With stalls on, the
+    address and write data channels drop ready now and then, still inside
+    those limits."""
+
+    def __init__(self, env, seed, stalls=False, read_limit=READ_LIMIT, write_limit=WRITE_LIMIT):
+        self.env = env
+        self.rng = random.Random(seed)
+        self.pins = Pins(env.dut)
+        self.stalls = stalls
+        self.read_limit = read_limit
+        self.write_limit = write_limit
+        self.memory = {}
+        self.read_errors = set()
+        self.write_errors = set()
+        self.reads_by_line = {}
+        self.writes_by_line = {}
+        self.max_read_latency = 0
+        self.max_write_latency = 0
+        self.reads_done = 0
+        self.writes_done = 0
+        self.write_log = []
+        self.reset_state()
+
+    def reset_state(self):
+        self.reads = []
+        self.current = None
+        self.ar_since = None
+        self.aw_since = None
+        self.addresses = []
+        self.beats = []
+        self.bursts = []
+        self.responses = []
+        self.ready = {"arready": 0, "awready": 0, "wready": 0}
+
+    def on_reset(self):
+        """The controller is reset with the home. Completed writes stay in
+        memory, anything in flight is dropped."""
+        self.reset_state()
+        for name in ("arready", "awready", "wready", "rvalid", "bvalid"):
+            self.pins.write(name, 0)
+
+    def line(self, line):
+        return self.memory.get(line, initial_line(line))
+
+    def image(self, lines):
+        return {line: self.line(line) for line in lines}
+
+    def fail(self, message):
+        self.env.fail(f"dram: {message}")
+
+    # One clock edge: sample what happened in cycle - 1, drive cycle
+
+    def edge(self, cycle):
+        last = cycle - 1
+        pins = self.pins
+        activity = int(self.env.dut.tb_dram_activity.value)
+        arvalid = activity & 1
+        awvalid = activity & 2
+        wvalid = activity & 4
+        rready = activity & 8
+        bready = activity & 16
+
+        if arvalid and self.ar_since is None:
+            self.ar_since = last
+        if arvalid and self.ready["arready"]:
+            self.accept_read(last, pins.read("arid"), pins.read("araddr"))
+            self.ar_since = None
+
+        if awvalid and self.aw_since is None:
+            self.aw_since = last
+        if awvalid and self.ready["awready"]:
+            address = pins.read("awaddr")
+            if address % LINE_BYTES:
+                self.fail(f"write to unaligned address {address:#x}")
+            self.addresses.append(Write(line_of(address), self.aw_since, last))
+            self.aw_since = None
+            self.pair()
+
+        if wvalid and self.ready["wready"]:
+            self.accept_beat(last, pins.read("wdata"), pins.read("wstrb"), pins.read("wlast"))
+
+        if self.current is not None and self.pins.last.get("rvalid"):
+            if rready:
+                self.current.beat += 1
+                if self.current.beat == 4:
+                    self.finish_read(self.current, last)
+                    self.current = None
+            else:
+                self.current.stalled += 1
+
+        if self.responses and self.pins.last.get("bvalid") and bready:
+            write = self.responses.pop(0)
+            latency = last - write.valid_since
+            self.max_write_latency = max(self.max_write_latency, latency)
+            if latency > self.write_limit:
+                self.fail(f"write response of {write.line:#x} after {latency} cycles")
+            self.writes_done += 1
+
+        self.drive(cycle)
+
+    def accept_read(self, cycle, ident, address):
+        if address % LINE_BYTES:
+            self.fail(f"read of unaligned address {address:#x}")
+        line = line_of(address)
+        latest = self.ar_since + self.read_limit - 4 - 3 * len(self.reads)
+        earliest = cycle + 2
+        start = self.rng.randint(earliest, max(earliest, latest))
+        resp = AxiResp.SLVERR if line in self.read_errors else AxiResp.OKAY
+        self.reads.append(Read(ident, line, self.ar_since, cycle, start, self.line(line), resp))
+        self.reads_by_line[line] = self.reads_by_line.get(line, 0) + 1
+
+    def finish_read(self, read, cycle):
+        latency = cycle - read.valid_since - read.stalled
+        self.max_read_latency = max(self.max_read_latency, latency)
+        if latency > self.read_limit:
+            self.fail(f"read of {read.line:#x} took {latency} cycles")
+        self.reads_done += 1
+
+    def accept_beat(self, cycle, data, strobe, last):
+        self.beats.append((data, strobe))
+        if len(self.beats) > 4:
+            self.fail("write burst longer than four beats")
+        if last:
+            if len(self.beats) != 4:
+                self.fail(f"write burst of {len(self.beats)} beats")
+            self.bursts.append((cycle, self.beats))
+            self.beats = []
+        self.pair()
+
+    def pair(self):
+        """Write data may lead its address, so bursts and addresses meet here."""
+        while self.addresses and self.bursts:
+            write = self.addresses.pop(0)
+            cycle, write.beats = self.bursts.pop(0)
+            self.apply_write(write, max(cycle, write.accepted))
+
+    def apply_write(self, write, cycle):
+        old = bytearray(self.line(write.line))
+        for beat, (data, strobe) in enumerate(write.beats):
+            chunk = data.to_bytes(16, "little")
+            for byte in range(16):
+                if (strobe >> byte) & 1:
+                    old[16 * beat + byte] = chunk[byte]
+        if write.line in self.write_errors:
+            write.resp = AxiResp.SLVERR
+        else:
+            self.memory[write.line] = bytes(old)
+        self.writes_by_line[write.line] = self.writes_by_line.get(write.line, 0) + 1
+        self.write_log.append((cycle, write.line, bytes(old)))
+        latest = write.valid_since + self.write_limit - 1 - len(self.responses)
+        write.due = self.rng.randint(cycle + 1, max(cycle + 1, latest))
+        self.responses.append(write)
+
+    def drive(self, cycle):
+        pins = self.pins
+        for name in ("arready", "awready", "wready"):
+            ready = 1
+            if self.stalls and self.rng.random() < 0.25:
+                ready = 0
+            self.ready[name] = ready
+            pins.write(name, ready)
+
+        if self.current is None:
+            oldest = {}
+            for read in self.reads:
+                oldest.setdefault(read.ident, read)
+            due = [read for read in oldest.values() if read.start <= cycle]
+            if due:
+                self.current = min(due, key=lambda read: read.start)
+                self.reads.remove(self.current)
+        if self.current is not None:
+            read = self.current
+            pins.write("rvalid", 1)
+            pins.write("rid", read.ident)
+            pins.write("rdata", int.from_bytes(read.data[16 * read.beat:16 * read.beat + 16], "little"))
+            pins.write("rresp", int(read.resp))
+            pins.write("rlast", int(read.beat == 3))
+        else:
+            pins.write("rvalid", 0)
+
+        if self.responses and self.responses[0].due <= cycle:
+            pins.write("bvalid", 1)
+            pins.write("bid", 0)
+            pins.write("bresp", int(self.responses[0].resp))
+        else:
+            pins.write("bvalid", 0)
