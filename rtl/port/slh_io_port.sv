@@ -55,6 +55,7 @@ module slh_io_port
   `include "slh_assert.svh"
 
   localparam int unsigned ReadBufferWidth = (IoReadBuffers > 1) ? $clog2(IoReadBuffers) : 1;
+  localparam int unsigned WriteBufferWidth = (IoWriteBuffers > 1) ? $clog2(IoWriteBuffers) : 1;
   localparam int unsigned TagPadWidth = TxnIdWidth - IoSlotWidth;
 
   typedef logic [ReadBufferWidth-1:0] read_buffer_t;
@@ -291,7 +292,7 @@ module slh_io_port
       take_req.buf_index = '0;
     end else begin
       take_req.op = slot_q[take_slot].snoop ? OpIoWrite : OpNsWrite;
-      take_req.strb = write_strb[slot_q[take_slot].write_buffer];
+      take_req.strb = write_strb[slot_q[take_slot].write_buffer[WriteBufferWidth-1:0]];
       take_req.buf_index = slot_q[take_slot].write_buffer;
     end
   end
