@@ -73,17 +73,25 @@ elab: $(addprefix elab-,$(PRESENT_BUILDS)) elab-common
 elab-check-models:
 	@if [ -z "$(SRAM_MODELS)" ]; then echo "ERROR: no macro models in $(SRAM_MODEL_DIR)"; exit 1; fi
 
+# $(call elab_one,TOP,FILE_LIST,OUT_DIR) keeps the full log in OUT_DIR and
+# shows its warnings, or all of it when the check fails
+define elab_one
+mkdir -p $(3); \
+if $(call synth_lint,$(1),+define+SLH_IHP_SRAM -f $(2),$(SRAM_MODELS),$(3)/) > $(3)/elab.log 2>&1; then \
+  grep -iE '(warning|error)' $(3)/elab.log || true; echo "elab $(1): clean"; \
+else \
+  cat $(3)/elab.log; echo "ERROR: elab $(1) failed"; exit 1; \
+fi
+endef
+
 elab-%: elab-check-models
 	@$(call check_list,rtl/$*.f)
-	@mkdir -p $(BUILD_DIR)/elab/$*
-	$(call synth_lint,$(TOP_$*),+define+SLH_IHP_SRAM -f rtl/$*.f,$(SRAM_MODELS),$(BUILD_DIR)/elab/$*/)
+	@$(call elab_one,$(TOP_$*),rtl/$*.f,$(BUILD_DIR)/elab/$*)
 
 elab-common: elab-check-models
 	@$(call check_list,rtl/common.f)
 	@for top in $(COMMON_TOPS); do \
-	  echo "elab $$top"; \
-	  mkdir -p $(BUILD_DIR)/elab/common/$$top; \
-	  $(call synth_lint,$$top,+define+SLH_IHP_SRAM -f rtl/common.f,$(SRAM_MODELS),$(BUILD_DIR)/elab/common/$$top/); \
+	  $(call elab_one,$$top,rtl/common.f,$(BUILD_DIR)/elab/common/$$top); \
 	done
 
 # Tests: every line of the test list, or TESTS=name,name
@@ -94,19 +102,24 @@ test:
 	  --random-init '$(SIM_RANDOM_INIT)'
 
 # Protocol models: rumur, then the checker it writes, each within the limit
-model: $(patsubst model/%.m,$(BUILD_DIR)/model/%.pass,$(MODELS))
+model:
 	@if [ -z "$(MODELS)" ]; then echo "ERROR: no model/*.m"; exit 1; fi
-
-$(BUILD_DIR)/model/%.pass: model/%.m
-	@mkdir -p $(@D)
-	rumur --output $(@D)/$*.c $<
-	gcc $(MODEL_CFLAGS) -o $(@D)/$* $(@D)/$*.c -lpthread
-	@echo "check $*: log in $(@D)/$*.log"
-	@status=0; timeout $(MODEL_LIMIT) $(@D)/$* > $(@D)/$*.log 2>&1 || status=$$?; \
-	tail -n 20 $(@D)/$*.log; \
-	if [ $$status -eq 124 ]; then echo "ERROR: $* ran past $(MODEL_LIMIT) s"; exit 1; fi; \
-	if [ $$status -ne 0 ]; then echo "ERROR: $* failed (exit $$status)"; exit 1; fi
-	@touch $@
+	@mkdir -p $(BUILD_DIR)/model
+	@failed=0; \
+	for source in $(MODELS); do \
+	  name=$$(basename $$source .m); out=$(BUILD_DIR)/model/$$name; \
+	  echo "model $$name: log in $$out.log"; \
+	  if ! rumur --output $$out.c $$source || ! gcc $(MODEL_CFLAGS) -o $$out $$out.c -lpthread; then \
+	    echo "ERROR: model $$name does not build"; failed=1; continue; \
+	  fi; \
+	  start=$$SECONDS; status=0; \
+	  timeout $(MODEL_LIMIT) $$out > $$out.log 2>&1 || status=$$?; \
+	  tail -n 12 $$out.log; \
+	  if [ $$status -eq 124 ]; then echo "ERROR: model $$name ran past $(MODEL_LIMIT) s"; failed=1; \
+	  elif [ $$status -ne 0 ]; then echo "ERROR: model $$name failed (exit $$status)"; failed=1; \
+	  else echo "model $$name: passed in $$((SECONDS - start)) s"; fi; \
+	done; \
+	exit $$failed
 
 tool-versions:
 	@$(TOOL_VERSIONS_CMD)
