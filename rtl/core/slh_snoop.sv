@@ -10,8 +10,10 @@
 module slh_snoop
   import slh_pkg::*;
 #(
-    // Cycles the port adapter adds on the way to the cluster and back
-    parameter int unsigned PortDelay = 2
+    // Cycles the port adapter may add between the snoop leaving here and the
+    // cluster's last answer arriving: one input register, plus the replay of a
+    // buffered write-back line when a crossing is resolved in the adapter.
+    parameter int unsigned PortDelay = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
