@@ -1,0 +1,11 @@
++incdir+rtl/include
+rtl/pkg/slh_pkg.sv
+rtl/common/slh_rr_arb.sv
+rtl/core/slh_core_pkg.sv
+rtl/core/slh_tracker_pkg.sv
+rtl/core/slh_tracker_decide.sv
+rtl/core/slh_tracker_chain.sv
+rtl/core/slh_tracker_reply.sv
+rtl/core/slh_tracker_entry.sv
+rtl/core/slh_tracker.sv
+dv/units/tracker/tb_tracker.sv
