@@ -120,11 +120,13 @@ module slh_lookup
   filter_set_t   filter_set;
   filter_set_t   filter_new;
   logic          filter_write;
+  filter_set_t   filter_leave;
   logic          filter_victim_found;
   filter_way_t   filter_victim_way;
   slc_tag_set_t  slc_set;
   slc_tag_set_t  slc_new;
   logic          slc_write;
+  slc_tag_set_t  slc_leave;
   slc_way_mask_t slc_pinned;
   slc_way_mask_t slc_allowed;
   slc_way_mask_t recent_pinned;
@@ -148,7 +150,7 @@ module slh_lookup
         .set_o         (filter_set),
         .write_i       (filter_write),
         .write_set_i   (line[FilterSetWidth-1:0]),
-        .write_data_i  (filter_new),
+        .write_data_i  (filter_leave),
         .waiting_i     (waiting_i),
         .entry_line_i  (entry_line_i),
         .victim_found_o(filter_victim_found),
@@ -157,7 +159,7 @@ module slh_lookup
   end else begin : gen_no_filter
     logic unused_waiting;
 
-    assign unused_waiting      = ^{waiting_i, entry_line_i, filter_new, filter_write};
+    assign unused_waiting      = ^{waiting_i, entry_line_i, filter_leave, filter_write};
     assign filter_init_done    = 1'b1;
     assign filter_ready        = 1'b1;
     assign filter_set          = '0;
@@ -181,7 +183,7 @@ module slh_lookup
       .set_o          (slc_set),
       .write_i        (slc_write),
       .write_set_i    (line[SlcSetWidth-1:0]),
-      .write_data_i   (slc_new),
+      .write_data_i   (slc_leave),
       .pin_valid_i    ({bi_pin_valid_i, pin_valid_i}),
       .pin_line_i     ({bi_pin_line_i, pin_line_i}),
       .pin_way_i      ({bi_pin_way_i, pin_way_i}),
@@ -323,13 +325,16 @@ module slh_lookup
     end
   end
 
-  assign filter_write = stage2_valid_q && !retry && (filter_new != filter_set);
+  // A retried lookup leaves its sets as they were
+  assign filter_write = stage2_valid_q && !retry && filter_update;
+  assign filter_leave = retry ? filter_set : filter_new;
 
   // SLC update
   slc_plan_e slc_plan;
   logic      slc_fill;
   logic      slc_pin;
   logic      slc_victim;
+  logic      slc_touch;
   logic      dram_read;
   slc_way_t  slc_way;
 
@@ -359,6 +364,9 @@ module slh_lookup
     slc_victim = slc_fill && slc_set.ways[slc_fill_way].valid;
     dram_read  = (stage2_req_q.kind == LookupAccess) && decision.data_needed && !slc_hit
         && ((slc_plan == SlcPlanRead) || slc_fill);
+    slc_touch = slc_fill || (stage2_req_q.kind == LookupSlcDrop)
+        || (stage2_req_q.kind == LookupSlcClean)
+        || (slc_hit && (slc_plan != SlcPlanNone) && (slc_plan != SlcPlanRead));
 
     slc_new = slc_set;
     unique case (slc_plan)
@@ -391,7 +399,8 @@ module slh_lookup
     end
   end
 
-  assign slc_write = stage2_valid_q && !retry && (slc_new != slc_set);
+  assign slc_write = stage2_valid_q && !retry && slc_touch;
+  assign slc_leave = retry ? slc_set : slc_new;
 
   // Response
   always_comb begin

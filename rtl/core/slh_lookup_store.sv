@@ -24,7 +24,8 @@ module slh_lookup_store #(
     input logic                read_i,
     input logic [SetWidth-1:0] read_set_i,
 
-    // Stage 2
+    // Stage 2. write_data_i is the set as the lookup leaves it, in every
+    // stage-2 cycle, and write_i puts it into the buffer.
     output logic [   Width-1:0] data_o,
     output logic [SetWidth-1:0] data_set_o,
     input  logic                write_i,
@@ -193,7 +194,13 @@ module slh_lookup_store #(
       .rdata_o(ram_rdata)
   );
 
-  // Stage 1 registers the RAM output untouched, next to the forwarded image
+  // Stage 1 registers the RAM output untouched, next to the forwarded image.
+  // The lookup ahead hands over its set whether it writes or not, which keeps
+  // the late write decision off the forwarding select.
+  logic stage2_follows;
+
+  assign stage2_follows = stage2_valid_q && (stage2_set_q == stage1_set_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage1_valid_q   <= 1'b0;
@@ -209,7 +216,7 @@ module slh_lookup_store #(
       end
       if (stage1_valid_q) begin
         stage2_set_q     <= stage1_set_q;
-        stage2_forward_q <= (write_i && (write_set_i == stage1_set_q)) || forward_found;
+        stage2_forward_q <= stage2_follows || forward_found;
       end
     end
   end
@@ -217,7 +224,7 @@ module slh_lookup_store #(
   always_ff @(posedge clk_i) begin
     if (stage1_valid_q) begin
       stage2_ram_q <= ram_rdata;
-      if (write_i && (write_set_i == stage1_set_q)) begin
+      if (stage2_follows) begin
         stage2_forward_data_q <= write_data_i;
       end else begin
         stage2_forward_data_q <= buffer_data_q[forward_index];

@@ -107,15 +107,34 @@ module slh_slc_tags
       .write_data_i(RowWidth'(write_row))
   );
 
-  // Pinned ways of this set
+  // Pinned ways of this set. We take the tracker's pins in stage 1, a cycle
+  // early, to keep its inputs off the fill choice. A pin it adds late is
+  // still in recent_pinned_i then, and a pin it drops is only held a cycle
+  // longer.
+  logic          [SetWidth-1:0] stage1_set_q;
+  slc_way_mask_t                tracker_pinned_d;
+  slc_way_mask_t                tracker_pinned_q;
+
   always_comb begin
-    pinned_o = recent_pinned_i;
+    tracker_pinned_d = '0;
     for (int unsigned pin = 0; pin < Pins; pin++) begin
-      if (pin_valid_i[pin] && (pin_line_i[pin][SetWidth-1:0] == read_row_set)) begin
-        pinned_o[pin_way_i[pin]] = 1'b1;
+      if (pin_valid_i[pin] && (pin_line_i[pin][SetWidth-1:0] == stage1_set_q)) begin
+        tracker_pinned_d[pin_way_i[pin]] = 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage1_set_q     <= '0;
+      tracker_pinned_q <= '0;
+    end else begin
+      stage1_set_q     <= read_set_i;
+      tracker_pinned_q <= tracker_pinned_d;
+    end
+  end
+
+  assign pinned_o  = tracker_pinned_q | recent_pinned_i;
 
   // Best-effort fills leave the locked ways alone
   assign allowed_o = way_mask_i & ~pinned_o & (time_critical_i ? '1 : ~locked_ways_i);

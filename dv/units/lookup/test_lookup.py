@@ -42,6 +42,7 @@ class Bench:
         self.checked = 0
         self.retries = 0
         self.stalls = 0
+        self.views = {}
         self.seen = {}
 
     async def reset(self):
@@ -130,9 +131,13 @@ class Bench:
     def observe(self):
         """Run the model for the lookup now in stage 2 and check the response now out."""
         dut = self.dut
+        # Tracker pins count from the lookup's stage 1, the rest from stage 2
+        self.views[self.cycle] = self.tracker_view()
+        self.views.pop(self.cycle - 2, None)
         if self.accepted and self.accepted[0][0] + 2 == self.cycle:
             accept, request = self.accepted.popleft()
-            pins, waiting, locked = self.tracker_view()
+            pins = self.views[self.cycle - 1][0]
+            _, waiting, locked = self.views[self.cycle]
             expected = self.model.lookup(request, accept, pins, waiting, locked)
             self.expected.append((accept, request, expected))
         if int(dut.rsp_valid.value):
