@@ -188,9 +188,36 @@ module slh_tracker
     end
   end
 
-  assign buf_data = buf_data_i[buf_requester_q];
-  assign buf_strb = buf_strb_i[buf_requester_q];
-  assign buf_superseded = buf_superseded_i[buf_requester_q];
+  // Requester numbers run past the nine ports, so the selects are decoded
+  always_comb begin
+    buf_data = '0;
+    buf_strb = '0;
+    buf_superseded = 1'b0;
+    for (int r = 0; r < NumRequesters; r++) begin
+      if (buf_requester_q == requester_t'(r)) begin
+        buf_data = buf_data_i[r];
+        buf_strb = buf_strb_i[r];
+        buf_superseded = buf_superseded_i[r];
+      end
+    end
+  end
+
+  // CompAck of each entry's own requester
+  entry_mask_t                  compack_valid;
+  txn_id_t     [NumEntries-1:0] compack_txn_id;
+
+  always_comb begin
+    compack_valid  = '0;
+    compack_txn_id = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      for (int r = 0; r < NumRequesters; r++) begin
+        if (requester[e] == requester_t'(r)) begin
+          compack_valid[e]  = compack_valid_i[r];
+          compack_txn_id[e] = compack_txn_id_i[r];
+        end
+      end
+    end
+  end
 
   // Lookup requests. The pipeline wants a request held until it is taken,
   // so a stalled winner keeps the slot.
@@ -400,8 +427,8 @@ module slh_tracker
         .dat_first_o        (dat_first[e]),
         .dat_o              (dat[e]),
         .dat_grant_i        (dat_grant[e]),
-        .compack_valid_i    (compack_valid_i[requester[e]]),
-        .compack_txn_id_i   (compack_txn_id_i[requester[e]]),
+        .compack_valid_i    (compack_valid[e]),
+        .compack_txn_id_i   (compack_txn_id[e]),
         .done_o             (done[e]),
         .eligible_stamp_o   (eligible_stamp[e]),
         .compack_miss_o     (compack_miss[e])
