@@ -24,7 +24,9 @@ MISSING_BUILDS := $(filter-out $(PRESENT_BUILDS),$(BUILDS))
 COMMON_TOPS := $(basename $(notdir $(wildcard rtl/common/*.sv)))
 
 LINT_WAIVERS := rtl/lint/waivers.vlt
-SLANG_FLAGS  := -q -Wextra -Werror
+# A default item under unique case is kept on purpose, so that the unused
+# encodings still give known values in synthesis
+SLANG_FLAGS  := -q -Wextra -Wno-case-redundant-default -Werror
 
 # Single-port macro models of the kit, for the synthesis lint with macros
 SRAM_MODEL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
