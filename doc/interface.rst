@@ -752,10 +752,12 @@ A successful ReadShared or ReadUnique, and a CleanUnique that is turned into
 a ReadUnique (see below), is answered with four ``home_dat`` beats carrying
 the granted state. Every other request, and every read that ends with an
 error, is answered with one ``home_rsp``. An error response carries state I
-and no data. The cluster takes the state in the response as its new state,
-and a response that grants nothing (WriteBackFull, Evict, a superseded
-write-back and the clean operations) carries state I while the cluster
-keeps the state given in `Request classes`_. The home sends the four beats of a line in
+and no data, and it grants nothing. The cluster then keeps the state it
+held before the request, so a CleanUnique requester that held SD still
+holds SD and may try again. On success the cluster takes the state in the
+response as its new state. A response that grants nothing (WriteBackFull,
+Evict, a superseded write-back and the clean operations) carries state I,
+and the cluster keeps the state given in `Request classes`_. The home sends the four beats of a line in
 order and does not interleave two lines on one port, but it may leave idle
 cycles between beats.
 
@@ -989,12 +991,12 @@ that cluster.
 * The requester gets an error (``ErrNonData``, no data, no unique grant).
   An AXI requester gets SLVERR, and an AXI write that times out writes
   nothing.
-* Dirty data that did arrive in time is written into the SLC (or to DRAM)
-  before the line is released.
-* The filter is rewritten. Presence becomes the late clusters, the clusters
-  that kept a copy, and the requester if it held the line before. The owner
-  becomes the requester if it was the owner before, else the old owner if
-  it was late, else nobody.
+* Dirty data that did arrive in time is written to memory before the line
+  is released. Any SLC copy of the line is replaced or dropped.
+* The filter is rewritten. Presence keeps every cluster the round did not
+  snoop (the requester included), the late clusters and the clusters that
+  kept a copy. The old owner stays owner if it was not snooped, was late or
+  kept a copy, and otherwise the line has no owner.
 * The pair (cluster, snoop identifier) is quarantined until the late
   response arrives, which is logged and dropped. A later round that would
   use a quarantined pair toward that cluster finishes at once as timed out,
@@ -1089,7 +1091,10 @@ on B.
      - SLVERR
 
 An error read returns ``len + 1`` beats, all with the error response and
-with undefined data. An error write changes nothing in memory.
+with undefined data. An error write changes nothing in memory, with one
+exception. A partial write that needs the rest of its line from DRAM for an
+SLC fill, and gets a DRAM read error, still writes its strobed bytes to DRAM
+and answers SLVERR.
 
 DRAM master
 -----------
