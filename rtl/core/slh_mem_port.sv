@@ -32,9 +32,9 @@ module slh_mem_port
     output logic            wr_done_valid_o,
     output mem_write_done_t wr_done_o,
 
-    // Lines in the SLC victim buffer
-    input logic       [VictimDepth-1:0] victim_line_valid_i,
-    input line_addr_t [VictimDepth-1:0] victim_line_i,
+    // Lines in the SLC victim buffer and its read stages
+    input logic       [VictimDepth+1:0] victim_line_valid_i,
+    input line_addr_t [VictimDepth+1:0] victim_line_i,
 
     // DRAM master
     output logic     dram_aw_valid_o,
@@ -104,7 +104,20 @@ module slh_mem_port
   write_count_t                     push_count;
   write_index_t                     victim_slot;
 
-  assign wr_ready_o = wq_count_q != write_count_t'(WriteDepth);
+  // A write waits while an older victim of its line is still on its way from
+  // the SLC, so the two reach DRAM in age order.
+  logic                             wr_victim_match;
+
+  always_comb begin
+    wr_victim_match = 1'b0;
+    for (int v = 0; v < VictimDepth + 2; v++) begin
+      if (victim_line_valid_i[v] && (victim_line_i[v] == wr_i.line)) begin
+        wr_victim_match = 1'b1;
+      end
+    end
+  end
+
+  assign wr_ready_o = (wq_count_q != write_count_t'(WriteDepth)) && !wr_victim_match;
   assign victim_ready_o = (32'(wq_count_q) + 32'(wr_valid_i)) < WriteDepth;
   assign push_wr = wr_valid_i && wr_ready_o;
   assign push_victim = victim_valid_i && victim_ready_o;
@@ -288,7 +301,7 @@ module slh_mem_port
       end
     end
     victim_hit = 1'b0;
-    for (int v = 0; v < VictimDepth; v++) begin
+    for (int v = 0; v < VictimDepth + 2; v++) begin
       if (victim_line_valid_i[v] && (victim_line_i[v] == check_line)) begin
         victim_hit = 1'b1;
       end

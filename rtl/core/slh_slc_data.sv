@@ -31,8 +31,8 @@ module slh_slc_data
     input  logic       victim_ready_i,
 
     // Lines on their way out, for the memory port's read compare
-    output logic       [VictimDepth-1:0] victim_line_valid_o,
-    output line_addr_t [VictimDepth-1:0] victim_line_o
+    output logic       [VictimDepth+1:0] victim_line_valid_o,
+    output line_addr_t [VictimDepth+1:0] victim_line_o
 );
 
   `include "slh_assert.svh"
@@ -198,8 +198,12 @@ module slh_slc_data
   assign victim_o.data = slot_data_q[head_q];
   assign victim_o.strb = '1;
 
-  assign victim_line_valid_o = slot_valid_q;
-  assign victim_line_o = slot_line_q;
+  // The two read stages count too, so a victim is visible from the cycle its
+  // read is accepted until the memory port has queued it.
+  assign victim_line_valid_o = {
+    out_valid_q && out_victim_q, read_valid_q && read_victim_q, slot_valid_q
+  };
+  assign victim_line_o = {out_line_q, read_line_q, slot_line_q};
 
   // Checks
   `SLH_ASSERT_INIT(BanksSplitSets, (Sets % SlcBanks) == 0 && BankSets >= 1)
