@@ -26,10 +26,17 @@ module slh_region
   localparam int unsigned GranuleShift = RegionGranuleWidth - LineOffsetWidth;
 
   // Range compare
-  region_addr_t                  granule;
-  logic         [NumRegions-1:0] match;
+  region_addr_t                     granule;
+  logic            [NumRegions-1:0] match;
+  requester_mask_t                  requester_bit;
 
   assign granule = region_addr_t'(sched_i.req.line >> GranuleShift);
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumRequesters; r++) begin
+      requester_bit[r] = sched_i.requester == requester_t'(r);
+    end
+  end
 
   always_comb begin
     for (int unsigned i = 0; i < NumRegions; i++) begin
@@ -47,7 +54,7 @@ module slh_region
     for (int i = NumRegions - 1; i >= 0; i--) begin
       if (match[i]) begin
         attr.hit           = 1'b1;
-        attr.host_ok       = regions_i[i].host_mask[sched_i.requester];
+        attr.host_ok       = (regions_i[i].host_mask & requester_bit) != '0;
         attr.index         = region_index_t'(i);
         attr.shareable     = regions_i[i].shareable;
         attr.time_critical = regions_i[i].time_critical;

@@ -111,8 +111,8 @@ module slh_regs
     RegionLimitHi = 3'd4
   } region_field_e;
 
-  function automatic logic in_window(offset_t offset, offset_t window, int unsigned bits);
-    return (offset >> bits) == (window >> bits);
+  function automatic logic in_window(offset_t address, offset_t window, int unsigned bits);
+    return (address >> bits) == (window >> bits);
   endfunction
 
   // Address decode
@@ -184,7 +184,7 @@ module slh_regs
 
   always_comb begin
     read_word = '0;
-    unique case (selected)
+    case (selected)
       RegId:             read_word = IdValue;
       RegBuild:          read_word = BuildValue;
       RegStatus: begin
@@ -202,7 +202,7 @@ module slh_regs
       RegShadow:         read_word[RequesterIdWidth-1:0] = shadow_q[slot_index];
       RegActive:         read_word[RequesterIdWidth-1:0] = active_table_i[slot_index];
       RegRegion: begin
-        unique case (region_field)
+        case (region_field)
           RegionCtrl: begin
             read_word[0]     = region.enable;
             read_word[1]     = region.shareable;
@@ -267,14 +267,14 @@ module slh_regs
       shadow_q          <= reset_slot_table(Build);
       regions_q         <= '0;
     end else if (write) begin
-      unique case (selected)
+      case (selected)
         RegLockedWays:     locked_ways_q <= write_word[7:0];
         RegSnoopTimeout:   snoop_timeout_q <= write_word[7:0];
         RegCompackTimeout: compack_timeout_q <= write_word[7:0];
         RegIrqEnable:      irq_enable_q <= write_word[IrqWidth-1:0];
         RegShadow:         shadow_q[slot_index] <= write_word[RequesterIdWidth-1:0];
         RegRegion: begin
-          unique case (region_field)
+          case (region_field)
             RegionCtrl: begin
               regions_q[region_index].enable        <= write_word[0];
               regions_q[region_index].shareable     <= write_word[1];
