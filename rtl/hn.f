@@ -1,0 +1,33 @@
++incdir+rtl/include
+rtl/pkg/slh_pkg.sv
+rtl/adm/slh_adm_pkg.sv
+rtl/core/slh_core_pkg.sv
+rtl/core/slh_tracker_pkg.sv
+rtl/port/slh_io_pkg.sv
+rtl/common/slh_rst_sync.sv
+rtl/common/slh_fifo.sv
+rtl/common/slh_rr_arb.sv
+rtl/common/slh_credit_counter.sv
+rtl/common/slh_ram_sp.sv
+rtl/port/slh_cluster_wb.sv
+rtl/port/slh_cluster_port.sv
+rtl/port/slh_io_wdata.sv
+rtl/port/slh_io_rdata.sv
+rtl/port/slh_io_port.sv
+rtl/adm/slh_tdma.sv
+rtl/adm/slh_region.sv
+rtl/regs/slh_regs.sv
+rtl/core/slh_coh_table.sv
+rtl/core/slh_filter.sv
+rtl/core/slh_slc_tags.sv
+rtl/core/slh_lookup_store.sv
+rtl/core/slh_lookup.sv
+rtl/core/slh_tracker_chain.sv
+rtl/core/slh_tracker_decide.sv
+rtl/core/slh_tracker_reply.sv
+rtl/core/slh_tracker_entry.sv
+rtl/core/slh_tracker.sv
+rtl/core/slh_snoop.sv
+rtl/core/slh_slc_data.sv
+rtl/core/slh_mem_port.sv
+rtl/top/slh_hn_top.sv
