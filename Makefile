@@ -57,7 +57,7 @@ lint: $(addprefix lint-,$(PRESENT_BUILDS)) lint-common
 
 lint-%:
 	@$(call check_list,rtl/$*.f)
-	verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$*.f --top-module $(TOP_$*)
+	verilator --lint-only -Wall --quiet $(LINT_WAIVERS) -f rtl/$*.f --top-module $(TOP_$*)
 	slang $(SLANG_FLAGS) -f rtl/$*.f --top $(TOP_$*)
 
 lint-common:
