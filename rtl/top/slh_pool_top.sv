@@ -60,7 +60,6 @@ module slh_pool_top
   `include "slh_assert.svh"
 
   localparam build_e Build = BuildPool;
-  localparam int unsigned FilterEntries = FilterEntriesSmall;
   localparam int unsigned VictimDepth = 4;
 
   // Reset
@@ -77,8 +76,8 @@ module slh_pool_top
   // the first APB transfer after reset is kept while the rest of the block
   // still sits in reset for two cycles. Its release is synchronous to clk_i,
   // as the interface reset of APB requires.
-  // The snoop timeout field of cfg has no reader without a snoop engine.
   /* verilator lint_off UNUSEDSIGNAL */
+  // The snoop timeout in cfg has no reader without a snoop engine.
   cfg_t        cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   slot_table_t shadow_table;
@@ -94,9 +93,8 @@ module slh_pool_top
   logic        dram_read_error;
 
   slh_regs #(
-      .Build        (Build),
-      .SlcKib       (SlcKib),
-      .FilterEntries(FilterEntries)
+      .Build (Build),
+      .SlcKib(SlcKib)
   ) u_regs (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -299,9 +297,8 @@ module slh_pool_top
 
 
   slh_tracker #(
-      .Build        (Build),
-      .SlcKib       (SlcKib),
-      .FilterEntries(FilterEntries)
+      .Build (Build),
+      .SlcKib(SlcKib)
   ) u_tracker (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
@@ -368,9 +365,8 @@ module slh_pool_top
 
   // Lookup pipeline
   slh_lookup #(
-      .Build        (Build),
-      .SlcKib       (SlcKib),
-      .FilterEntries(FilterEntries)
+      .Build (Build),
+      .SlcKib(SlcKib)
   ) u_lookup (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
