@@ -52,6 +52,8 @@ class Outcome:
     back_invalidation: tuple = None
     superseded: bool = False
     lost_copy: bool = False
+    timed_out: set = field(default_factory=set)
+    kept: set = field(default_factory=set)
     dram_read: bool = False
     region: int = None
 
@@ -164,6 +166,7 @@ class HomeModel:
         self.port_writes = [dict() for _ in range(NUM_CLUSTERS)]
         self.back_invalidations = []
         self.snoop_count = 0
+        self.late = set()
 
     # Reset and configuration
 
@@ -328,11 +331,13 @@ class HomeModel:
     def issue_evict(self, cluster, line):
         self.set_copy(cluster, line, State.I)
 
-    def cluster_request(self, cluster, opcode, line):
-        """Serve one cluster request at its point of serialization."""
+    def cluster_request(self, cluster, opcode, line, late=()):
+        """Serve one cluster request at its point of serialization. Clusters
+        in late miss the snoop contract on this request."""
         opcode = Req(opcode)
         err, index, region = self.check_region(cluster, line)
         outcome = Outcome(region=index)
+        self.late = set(late)
         if err != Err.OKAY:
             outcome.err = err
             self.port_writes[cluster].pop(line, None)
@@ -358,10 +363,12 @@ class HomeModel:
             self.set_copy(cluster, line, outcome.state, outcome.data)
             return
         entry = self.filter_entry(line, outcome)
+        before = (set(entry.presence), entry.owner)
         if entry.owner is not None and entry.owner != cluster:
-            answer = self.snoop(entry.owner, line, Snp.SHARED)
-            outcome.snoops[entry.owner] = Snp.SHARED
+            answer = self.round_snoop(entry.owner, line, Snp.SHARED, outcome)
             outcome.data = answer.data
+        if self.finish_timeout(cluster, line, entry, before, outcome):
+            return
         if outcome.data is None:
             outcome.data = self.read_poc(line, region, outcome)
         others = entry.presence - {cluster}
@@ -371,6 +378,36 @@ class HomeModel:
             entry.owner = cluster
         self.set_copy(cluster, line, outcome.state, outcome.data)
 
+    def round_snoop(self, cluster, line, opcode, outcome):
+        """One target of a round. A late target changes its own state, but its
+        answer never reaches the home in time."""
+        answer = self.snoop(cluster, line, opcode)
+        outcome.snoops[cluster] = opcode
+        if cluster in self.late:
+            outcome.timed_out.add(cluster)
+            return SnoopAnswer(answer.state)
+        if answer.state != State.I:
+            outcome.kept.add(cluster)
+        return answer
+
+    def finish_timeout(self, cluster, line, entry, before, outcome):
+        """A round that timed out: error to the requester. Presence keeps the
+        clusters the round did not snoop, the late ones and those that kept a
+        copy. The owner stays if it was not snooped, was late or kept a copy."""
+        if not outcome.timed_out:
+            return False
+        presence, owner = before
+        snooped = set(outcome.snoops)
+        kept = set(outcome.timed_out) | set(outcome.kept)
+        outcome.err = Err.NON_DATA
+        outcome.state = State.I
+        outcome.data = None
+        entry.presence = (presence - snooped) | kept
+        entry.owner = owner if owner is not None and (owner not in snooped or owner in kept) else None
+        if not entry.presence:
+            self.filter.remove(line)
+        return True
+
     def read_unique(self, cluster, line, region, outcome):
         if not region.shareable:
             outcome.data = self.read_poc(line, region, outcome)
@@ -378,13 +415,18 @@ class HomeModel:
             self.set_copy(cluster, line, outcome.state, outcome.data)
             return
         entry = self.filter_entry(line, outcome)
+        before = (set(entry.presence), entry.owner)
         dirty = False
         for other in sorted(entry.presence - {cluster}):
-            answer = self.snoop(other, line, Snp.UNIQUE)
-            outcome.snoops[other] = Snp.UNIQUE
+            answer = self.round_snoop(other, line, Snp.UNIQUE, outcome)
             if answer.data is not None:
                 outcome.data = answer.data
                 dirty = dirty or answer.pass_dirty
+        if outcome.timed_out:
+            if dirty:
+                self.write_poc(line, outcome.data, region)
+            self.finish_timeout(cluster, line, entry, before, outcome)
+            return
         if outcome.data is None:
             outcome.data = self.read_poc(line, region, outcome)
         outcome.state = State.UD if dirty else State.UC
@@ -394,8 +436,7 @@ class HomeModel:
 
     def invalidate_others(self, cluster, line, entry, region, outcome):
         for other in sorted(entry.presence - {cluster}):
-            answer = self.snoop(other, line, Snp.CLEAN_INVALID)
-            outcome.snoops[other] = Snp.CLEAN_INVALID
+            answer = self.round_snoop(other, line, Snp.CLEAN_INVALID, outcome)
             if answer.data is not None and answer.pass_dirty:
                 self.write_poc(line, answer.data, region)
 
@@ -405,11 +446,14 @@ class HomeModel:
             outcome.lost_copy = True
             self.read_unique(cluster, line, region, outcome)
             return
-        outcome.state = State.UC
+        outcome.state = State.UD if not region.shareable else State.UC
         if region.shareable:
+            before = (set(entry.presence), entry.owner)
             if entry.owner == cluster:
                 outcome.state = State.UD
             self.invalidate_others(cluster, line, entry, region, outcome)
+            if self.finish_timeout(cluster, line, entry, before, outcome):
+                return
             entry.presence = {cluster}
             entry.owner = cluster
         self.set_copy(cluster, line, outcome.state, self.copy_data(cluster, line))
@@ -417,7 +461,10 @@ class HomeModel:
     def make_unique(self, cluster, line, region, outcome):
         if region.shareable:
             entry = self.filter_entry(line, outcome)
+            before = (set(entry.presence), entry.owner)
             self.invalidate_others(cluster, line, entry, region, outcome)
+            if self.finish_timeout(cluster, line, entry, before, outcome):
+                return
             entry.presence = {cluster}
             entry.owner = cluster
         outcome.state = State.UCE
@@ -438,7 +485,12 @@ class HomeModel:
             outcome.superseded = True
             return
         self.write_poc(line, pending.data, region)
-        outcome.state = self.copy_state(cluster, line)
+        outcome.state = State.UC
+        entry = self.filter.entry(line) if region.shareable else None
+        if entry is not None and entry.presence - {cluster}:
+            outcome.state = State.SC
+        if self.copy_state(cluster, line) != State.I:
+            self.set_copy(cluster, line, outcome.state, self.copy_data(cluster, line))
 
     def evict(self, cluster, line, region, outcome):
         if region.shareable:

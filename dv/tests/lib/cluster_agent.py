@@ -7,7 +7,7 @@ from cocotb.triggers import Event
 
 from model.cluster_cache import ClusterCache, SnoopAnswer
 from model.encodings import (
-    BEATS_PER_LINE, COMPACK_REQUESTS, DATA_REQUESTS, LINE_BYTES, TXN_ID_COUNT,
+    BEATS_PER_LINE, COMPACK_REQUESTS, DATA_REQUESTS, TXN_ID_COUNT,
     WRITE_REQUESTS, DatKind, Err, Req, RspKind, Snp, State,
 )
 
@@ -16,6 +16,10 @@ COMPACK_CONTRACT = 8
 REQUEST_CREDITS = 4
 WRITE_CREDITS = 2
 HOME_CREDIT_LIMIT = 15
+
+PORT_DECODE_CYCLES = 2
+RETIRE_ALLOWANCE = 46
+HISTORY = 8
 
 RESERVE_RESPONSE_AND_DATA = (Req.READ_SHARED, Req.READ_UNIQUE, Req.CLEAN_UNIQUE, Req.MAKE_UNIQUE)
 
@@ -41,6 +45,7 @@ class Txn:
     err: Err = Err.OKAY
     with_data: bool = False
     beats: list = field(default_factory=list)
+    pin_latency: int = None
     reserved_response: bool = False
     reserved_data: bool = False
     cancelled: bool = False
@@ -141,6 +146,8 @@ class Pins:
 class ClusterAgent:
     def __init__(self, env, index, seed, slow_credits=False, response_credits=HOME_CREDIT_LIMIT,
                  data_credits=HOME_CREDIT_LIMIT, snoop_delay=(1, 14), compack_delay=(1, 5)):
+        self.manual_credits = False
+        self.grant_from = 0
         self.env = env
         self.index = index
         self.name = f"cluster{index}"
@@ -180,6 +187,7 @@ class ClusterAgent:
         self.snoop_log = []
         self.free_ids = list(range(TXN_ID_COUNT))
         self.request_cycle = None
+        self.history = []
 
     def on_reset(self):
         """The cluster is reset with the home: every line and credit is gone."""
@@ -405,7 +413,19 @@ class ClusterAgent:
             if state != State.UCE:
                 self.fail(f"MakeUnique of {line:#x} granted {state.name}")
             self.cache.install(line, State.UCE, None)
-        elif txn.opcode in (Req.WRITE_BACK_FULL, Req.WRITE_CLEAN_FULL, Req.EVICT):
+        elif txn.opcode == Req.WRITE_CLEAN_FULL:
+            # A superseded write-clean grants nothing and the line is gone
+            # anyway. A wrong grant is coherent either way, so the test goes
+            # on with the granted state and fails at its end.
+            if state not in (State.UC, State.SC, State.I):
+                self.fail(f"WriteCleanFull of {line:#x} answered with {state.name}")
+            if state == State.I and held != State.I:
+                self.env.deviation(f"{self.name}: WriteCleanFull of {line:#x} granted I while the "
+                                   f"cluster holds {held.name}, expected UC or SC")
+            if held != State.I:
+                self.cache.set_state(line, state)
+            self.writes_pending.pop(line, None)
+        elif txn.opcode in (Req.WRITE_BACK_FULL, Req.EVICT):
             if state != State.I:
                 self.fail(f"{txn.opcode.name} of {line:#x} answered with state {state.name}")
             self.writes_pending.pop(line, None)
@@ -458,17 +478,46 @@ class ClusterAgent:
             self.retire(txn)
         txn.answered.set()
 
+    def measure(self, txn):
+        """Latency at the pins: from the latest of the request being complete
+        plus the port's two cycles, the end of every earlier transaction, and
+        46 cycles after the end of the second most recent one."""
+        earlier = [other for other in self.history if other is not txn]
+        start = txn.complete_cycle + PORT_DECODE_CYCLES
+        for other in earlier:
+            if other.end_cycle is None:
+                return None
+            start = max(start, other.end_cycle)
+        if len(earlier) >= 2:
+            start = max(start, earlier[-2].end_cycle + RETIRE_ALLOWANCE)
+        return txn.end_cycle - start
+
     def retire(self, txn):
+        txn.pin_latency = self.measure(txn)
+        if txn.pin_latency is not None:
+            self.latencies.setdefault(txn.opcode, []).append(txn.pin_latency)
         self.outstanding.pop(txn.txn_id, None)
         if txn in self.sent_order:
             self.sent_order.remove(txn)
         self.free_ids.append(txn.txn_id)
         if self.busy.get(txn.line) is txn:
             del self.busy[txn.line]
-        self.latencies.setdefault(txn.opcode, []).append(txn.latency)
         txn.finished.set()
 
+    def set_manual_credits(self, response, data):
+        """Grant exactly what the test gives from now on. Credits the home
+        hands back are kept by the cluster until give_credits."""
+        self.manual_credits = True
+        self.response_grants_owed = [0] * response
+        self.data_grants_owed = [0] * data
+
+    def give_credits(self, response=0, data=0):
+        self.response_grants_owed += [0] * response
+        self.data_grants_owed += [0] * data
+
     def return_credit(self, owed, cycle):
+        if self.manual_credits:
+            return
         if self.slow_credits:
             delay = self.rng.randint(20, 90)
         else:
@@ -495,6 +544,10 @@ class ClusterAgent:
         self.send_beat(cycle)
 
     def grant_credits(self, cycle):
+        if cycle < self.grant_from:
+            self.pins.write("home_rsp_credit", 0)
+            self.pins.write("home_dat_credit", 0)
+            return
         due = [when for when in self.response_grants_owed if when <= cycle]
         if due:
             self.response_grants_owed.remove(min(due))
@@ -537,8 +590,8 @@ class ClusterAgent:
         writes = txn.opcode in WRITE_REQUESTS
         if writes and self.write_credits == 0:
             return False
-        if txn.opcode == Req.WRITE_BACK_FULL and self.cache.state(txn.line) not in (State.UD, State.SD):
-            # the victim was taken by a snoop in the meantime
+        if writes and self.cache.state(txn.line) not in (State.UD, State.SD):
+            # a snoop took the dirty line while the request waited
             self.queue.remove(txn)
             self.cancel_txn(txn)
             return False
@@ -549,6 +602,8 @@ class ClusterAgent:
         txn.issue_cycle = cycle
         self.outstanding[txn.txn_id] = txn
         self.sent_order.append(txn)
+        self.history.append(txn)
+        del self.history[:-HISTORY]
         line = txn.line
         if writes:
             self.write_credits -= 1

@@ -85,6 +85,7 @@ class DramModel:
         self.addresses = []
         self.beats = []
         self.bursts = []
+        self.first_beat = None
         self.responses = []
         self.ready = {"arready": 0, "awready": 0, "wready": 0}
 
@@ -173,13 +174,15 @@ class DramModel:
         self.reads_done += 1
 
     def accept_beat(self, cycle, data, strobe, last):
+        if not self.beats:
+            self.first_beat = cycle
         self.beats.append((data, strobe))
         if len(self.beats) > 4:
             self.fail("write burst longer than four beats")
         if last:
             if len(self.beats) != 4:
                 self.fail(f"write burst of {len(self.beats)} beats")
-            self.bursts.append((cycle, self.beats))
+            self.bursts.append((cycle, self.first_beat, self.beats))
             self.beats = []
         self.pair()
 
@@ -187,7 +190,10 @@ class DramModel:
         """Write data may lead its address, so bursts and addresses meet here."""
         while self.addresses and self.bursts:
             write = self.addresses.pop(0)
-            cycle, write.beats = self.bursts.pop(0)
+            cycle, first_beat, write.beats = self.bursts.pop(0)
+            # the limit runs from the address or the first data beat,
+            # whichever came later
+            write.valid_since = max(write.valid_since, first_beat)
             self.apply_write(write, max(cycle, write.accepted))
 
     def apply_write(self, write, cycle):
@@ -222,7 +228,7 @@ class DramModel:
                 oldest.setdefault(read.ident, read)
             due = [read for read in oldest.values() if read.start <= cycle]
             if due:
-                self.current = min(due, key=lambda read: read.start)
+                self.current = min(due, key=lambda read: read.valid_since)
                 self.reads.remove(self.current)
         if self.current is not None:
             read = self.current

@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiMaster
 
-from model.encodings import LINE_BYTES, NUM_CLUSTERS, NUM_IO_PORTS, Req, initial_line, line_of, merge
+from model.encodings import LINE_BYTES, NUM_CLUSTERS, NUM_IO_PORTS, Req, Snp, initial_line, line_of, merge
 from model.home_model import HomeModel
 from model.scoreboard import Scoreboard, check_line_states
 
@@ -18,6 +18,9 @@ from .registers import Registers
 
 CLOCK_NS = 16
 WATCH_LINES = 64
+# Home credits go out from this many cycles after reset. The first cycles
+# after reset are covered by a test of their own.
+GRANT_DELAY = 4
 STATE_BITS = 3
 
 
@@ -34,6 +37,8 @@ class IoPort:
         self.name = f"io{index}"
         self.master = AxiMaster(AxiBus.from_prefix(env.dut, self.name), env.clock, env.dut.rst_ni,
                                 reset_active_level=False)
+        for side in (self.master.write_if, self.master.read_if):
+            side.log.setLevel(logging.WARNING)
         self.latencies = []
 
     def backpressure(self, seed, busy=0.3):
@@ -52,6 +57,8 @@ class IoPort:
         start = self.env.cycle
         cache, user = (0b0011, 1) if snoop else (0b0011, 0)
         result = await self.master.read(address, length, arid=arid, cache=cache, user=user)
+        if result is None:
+            return None
         self.latencies.append(self.env.cycle - start)
         if check and result.resp == 0:
             self.env.io_read_data(self.name, address, result.data)
@@ -61,6 +68,8 @@ class IoPort:
         start = self.env.cycle
         cache, user = (0b0011, 1) if snoop else (0b0011, 0)
         result = await self.master.write(address, data, awid=awid, cache=cache, user=user)
+        if result is None:
+            return None
         self.latencies.append(self.env.cycle - start)
         if check and result.resp == 0:
             self.env.io_write_done(self.name, address, data)
@@ -79,6 +88,8 @@ class Env:
         self.watchdog = watchdog
         self.in_reset = True
         self.errors = []
+        self.deviations = []
+        self.grant_delay = GRANT_DELAY
         self.model = HomeModel(filter_entries=filter_entries, slc_kib=slc_kib)
         self.scoreboard = Scoreboard(initial_line)
         self.unchecked = set()
@@ -93,6 +104,7 @@ class Env:
         self.snoops = []
         self.reset_count = 0
         self.reset_done = Event()
+        self.trace = "trace" in cocotb.plusargs
         self.clusters = [ClusterAgent(self, index, seed * 16 + index, slow_credits=slow_credits)
                          for index in range(NUM_CLUSTERS)]
         self.dram = DramModel(self, seed * 16 + 8, stalls=dram_stalls)
@@ -120,9 +132,12 @@ class Env:
         self.dut.tb_state_check.value = int(self.check_states)
         await RisingEdge(self.clock)
         self.reset_cycle = self.cycle
+        for agent in self.clusters:
+            agent.grant_from = self.reset_cycle + self.grant_delay
 
     async def reset(self, cycles=6, at_falling=True):
         """Assert reset for a few cycles. Every agent is reset with the home."""
+        self.reset_count += 1
         if at_falling:
             await FallingEdge(self.clock)
         else:
@@ -130,7 +145,6 @@ class Env:
         self.dut.rst_ni.value = 0
         self.dut.tb_state_check.value = 0
         await ClockCycles(self.clock, cycles)
-        self.reset_count += 1
         self.after_reset()
         await self.release_reset()
 
@@ -190,6 +204,16 @@ class Env:
                 dut.tb_line_state.value = self.state_vector
                 self.state_written = self.state_vector
 
+    def deviation(self, message):
+        """A departure from the specification that leaves the line coherent.
+        The test goes on and fails in finish."""
+        self.deviations.append(message)
+        self.log.error(message)
+
+    def finish(self):
+        if self.deviations:
+            self.fail(f"{len(self.deviations)} departures from the specification, first: {self.deviations[0]}")
+
     def fail(self, message):
         self.errors.append(message)
         self.log.error(message)
@@ -245,12 +269,19 @@ class Env:
         strobe = ((1 << len(data)) - 1) << offset
         self.scoreboard.write(observer, line, merge(self.scoreboard.current(line), bytes(new), strobe))
 
+    def note(self, message):
+        if self.trace:
+            self.log.info(f"[{self.cycle}] {message}")
+
     def snoop_seen(self, cluster, snoop):
+        self.note(f"cluster{cluster} snoop {Snp(snoop.opcode).name} id {snoop.snoop_id} line {snoop.line:#x} "
+                  f"in {snoop.state_before.name}")
         self.snoops.append((cluster, snoop))
         for listener in self.snoop_listeners:
             listener(cluster, snoop)
 
     def request_sent(self, cluster, txn):
+        self.note(f"cluster{cluster} sends {txn.opcode.name} tag {txn.txn_id} line {txn.line:#x}")
         if self.track_model:
             if txn.opcode in (Req.WRITE_BACK_FULL, Req.WRITE_CLEAN_FULL):
                 self.model.issue_write(cluster, txn.opcode, txn.line, txn.data)
@@ -260,6 +291,8 @@ class Env:
             listener(cluster, txn)
 
     def response_seen(self, cluster, txn):
+        self.note(f"cluster{cluster} gets {txn.opcode.name} tag {txn.txn_id} line {txn.line:#x}: "
+                  f"{txn.state.name} {txn.err.name} data {txn.with_data}")
         for listener in self.response_listeners:
             listener(cluster, txn)
 

@@ -1,5 +1,6 @@
 """Register access over APB: regions, schedule and status."""
 
+import logging
 from dataclasses import dataclass
 
 from cocotb.triggers import ClockCycles
@@ -56,6 +57,7 @@ class Registers:
         self.env = env
         self.host = ApbHost(ApbBus.from_prefix(env.dut, "apb"), env.clock, seednum=seed)
         self.host.return_int = True
+        self.host.log.setLevel(logging.WARNING)
 
     async def read(self, address, error=False):
         return await self.host.read(address, error_expected=error)

@@ -1,5 +1,7 @@
 """Address map of the top-level tests and steps checked against the reference model."""
 
+from enum import Enum
+
 from model.encodings import LINE_BYTES, Err, Req, Snp, State, address_of, line_of
 from model.home_model import worst_response
 
@@ -18,9 +20,10 @@ NONSHARED_BASE = 0x0050_0000
 NONSHARED_LIMIT = 0x0050_FFFF
 UNMAPPED_BASE = 0x0090_0000
 
-# Private to cluster 0, and readable by AXI port 0 for the final image check
+# Private to cluster 0, and readable by AXI port 0 for the final image check.
+# The restricted region admits cluster 1 and AXI port 3.
 PRIVATE_HOSTS = 0x011
-RESTRICTED_HOSTS = 0x002
+RESTRICTED_HOSTS = 0x082
 
 
 def standard_regions():
@@ -48,15 +51,31 @@ def private_line(index):
     return line_of(PRIVATE_BASE) + index
 
 
-async def start(dut, regions=None, **options):
+async def start(dut, regions=None, before=None, **options):
+    """Reset, init and program the regions. before(env) runs ahead of the
+    reset, for settings the agents need from the first cycle."""
     env = Env(dut, **options)
+    if before is not None:
+        before(env)
     await env.init(standard_regions() if regions is None else regions)
     return env
 
 
+def shown(value):
+    if isinstance(value, Enum):
+        return value.name
+    if isinstance(value, (tuple, list)):
+        return type(value)(shown(item) for item in value)
+    if isinstance(value, dict):
+        return {key: shown(item) for key, item in value.items()}
+    if isinstance(value, bytes):
+        return value[:16].hex() + ".."
+    return value
+
+
 def expect_equal(env, what, seen, expected):
     if seen != expected:
-        env.fail(f"{what}: expected {expected}, seen {seen}")
+        env.fail(f"{what}: expected {shown(expected)}, seen {shown(seen)}")
 
 
 def own_snoops(env, start, end, line):
@@ -140,7 +159,11 @@ async def final_image(env, lines=None, port=0, sample=None, rng=None):
         rng.shuffle(rest)
         lines = sorted(written + rest[:max(0, sample - len(written))])
     for line in lines:
-        result = await env.ports[port].master.read(address_of(line), LINE_BYTES, cache=0b0011, user=0)
+        reader = port
+        _, region = env.model.region_for(line)
+        if region is not None and not (region.host_mask >> (4 + port)) & 1:
+            reader = next((other for other in range(4) if (region.host_mask >> (4 + other)) & 1), port)
+        result = await env.ports[reader].master.read(address_of(line), LINE_BYTES, cache=0b0011, user=0)
         if result.resp != 0:
             env.fail(f"final read of {line:#x} answered {int(result.resp)}")
         env.scoreboard.check_final(line, result.data, where="image")
@@ -148,3 +171,4 @@ async def final_image(env, lines=None, port=0, sample=None, rng=None):
         if line in env.scoreboard.history and env.scoreboard.version_of(line, data) is None:
             env.fail(f"DRAM holds a value of {line:#x} that was never written")
     env.log.info(f"final image: {len(lines)} lines match the newest writes")
+    env.finish()

@@ -1,0 +1,45 @@
+"""DR-15: a line with a waiting transaction is never the filter's victim, so
+every transaction meets at most one back-invalidation and keeps its bound."""
+
+import random
+
+import cocotb
+
+from lib.registers import CLUSTERS, RegionSetting
+from lib.setstress import run_set_stress, set_lines
+from lib.steps import SHARED_BASE, SHARED_LIMIT, final_image, start
+
+CLUSTER_BOUND = 377
+MAINTENANCE = 1 << 8
+CYCLES = 14_000
+
+
+@cocotb.test()
+async def test_dr15_victim_not_waiting(dut):
+    regions = [RegionSetting(0, SHARED_BASE, SHARED_LIMIT, CLUSTERS | MAINTENANCE, shareable=True,
+                             time_critical=True)]
+    env = await start(dut, regions=regions, seed=75, watchdog=CYCLES + 40_000)
+    env.track_model = False
+    lines = set_lines(10)
+    env.watch_lines(lines)
+    answered = []
+    env.response_listeners.append(lambda cluster, txn: answered.append((cluster, txn)))
+    traffic, back = await run_set_stress(env, 75, CYCLES, lines, workers=1, gap=(0, 2))
+    if not back:
+        env.fail("the filter set never overflowed")
+
+    # Back-invalidations of a line while one transaction on it waited
+    for cluster, txn in answered:
+        hits = [snoop for _, snoop in back if snoop.line == txn.line and
+                txn.complete_cycle <= snoop.cycle <= txn.end_cycle]
+        if len(hits) > 1:
+            env.fail(f"cluster {cluster} {txn.opcode.name} of {txn.line:#x} met {len(hits)} back-invalidations")
+    worst = 0
+    for agent in env.clusters:
+        for opcode, values in agent.latencies.items():
+            for latency in values:
+                worst = max(worst, latency)
+                if latency > CLUSTER_BOUND:
+                    env.fail(f"{agent.name} {opcode.name} took {latency} cycles, bound {CLUSTER_BOUND}")
+    env.log.info(f"maximum cluster latency {worst} cycles, bound {CLUSTER_BOUND}")
+    await final_image(env, rng=random.Random(75))
