@@ -1327,8 +1327,8 @@ requests can meet on one address or resource.
        waits for a write-back's response before a new request to the line.
    * - One AXI port, a second piece to a line it already has in the tracker
      - The piece waits in the port until the first finishes with the line.
-       Later pieces of that port wait behind it, because a port admits in
-       order.
+       Reads and writes are admitted in arrival order within each direction,
+       so later pieces in the same direction wait behind it.
    * - One AXI port, two IDs, same address
      - Order free. The testbench must accept either order.
    * - One AXI port, a read and a write to the same address in flight
