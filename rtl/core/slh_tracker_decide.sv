@@ -97,7 +97,6 @@ module slh_tracker_decide
         strb_o = (have_line || full_line_i) ? '1 : wmask_i;
       end
     end else if (is_write_back(op_i)) begin
-      state_o = StateI;
       merge_o = 1'b1;
       write_o = !superseded_i;
       write_slc_o = slc_target;
