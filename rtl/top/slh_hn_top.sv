@@ -82,6 +82,11 @@ module slh_hn_top
   localparam int unsigned VictimDepth = 4;
 
   // Reset
+  // The register block and the cluster adapters take rst_ni as it comes,
+  // because the APB master and the clusters may start a transfer or grant a
+  // credit in the first cycle after reset, two cycles before the synchronized
+  // reset releases the rest of the block. The release of rst_ni is synchronous
+  // to clk_i, as the interface reset of every port requires.
   logic rst_n;
 
   slh_rst_sync u_rst_sync (
@@ -91,10 +96,6 @@ module slh_hn_top
   );
 
   // Registers
-  // The register block takes the reset without the synchronizer, so a write in
-  // the first APB transfer after reset is kept while the rest of the block
-  // still sits in reset for two cycles. Its release is synchronous to clk_i,
-  // as the interface reset of APB requires.
   cfg_t        cfg;
   slot_table_t shadow_table;
   slot_table_t active_table;
@@ -170,7 +171,7 @@ module slh_hn_top
         .Cluster(c)
     ) u_cluster_port (
         .clk_i               (clk_i),
-        .rst_ni              (rst_n),
+        .rst_ni              (rst_ni),
         .init_done_i         (init_done),
         .cluster_req_valid_i (cluster_req_valid_i[c]),
         .cluster_req_i       (cluster_req_i[c]),

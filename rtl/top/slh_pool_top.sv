@@ -63,6 +63,10 @@ module slh_pool_top
   localparam int unsigned VictimDepth = 4;
 
   // Reset
+  // The register block takes rst_ni as it comes, because the APB master may
+  // start a transfer in the first cycle after reset, two cycles before the
+  // synchronized reset releases the rest of the block. The release of rst_ni is
+  // synchronous to clk_i, as the interface reset of every port requires.
   logic rst_n;
 
   slh_rst_sync u_rst_sync (
@@ -72,10 +76,6 @@ module slh_pool_top
   );
 
   // Registers
-  // The register block takes the reset without the synchronizer, so a write in
-  // the first APB transfer after reset is kept while the rest of the block
-  // still sits in reset for two cycles. Its release is synchronous to clk_i,
-  // as the interface reset of APB requires.
   /* verilator lint_off UNUSEDSIGNAL */
   // The snoop timeout in cfg has no reader without a snoop engine.
   cfg_t        cfg;
