@@ -6,7 +6,7 @@ import random
 import cocotb
 
 from lib.registers import CLUSTERS, RegionSetting
-from lib.setstress import run_set_stress, set_lines
+from lib.setstress import back_invalidation_rounds, run_set_stress, set_lines
 from lib.steps import SHARED_BASE, SHARED_LIMIT, final_image, start
 
 CLUSTER_BOUND = 377
@@ -29,11 +29,12 @@ async def test_dr15_victim_not_waiting(dut):
         env.fail("the filter set never overflowed")
 
     # Back-invalidations of a line while one transaction on it waited
+    rounds = back_invalidation_rounds(back)
     for cluster, txn in answered:
-        hits = [snoop for _, snoop in back if snoop.line == txn.line and
-                txn.complete_cycle <= snoop.cycle <= txn.end_cycle]
+        hits = [first for line, first in rounds if line == txn.line and txn.complete_cycle <= first <= txn.end_cycle]
         if len(hits) > 1:
-            env.fail(f"cluster {cluster} {txn.opcode.name} of {txn.line:#x} met {len(hits)} back-invalidations")
+            env.fail(f"cluster {cluster} {txn.opcode.name} of {txn.line:#x} met {len(hits)} back-invalidations "
+                     f"(cycles {hits}) between {txn.complete_cycle} and {txn.end_cycle}")
     worst = 0
     for agent in env.clusters:
         for opcode, values in agent.latencies.items():

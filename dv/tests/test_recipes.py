@@ -65,6 +65,9 @@ async def test_recipe_footprint(dut):
     asked = [set() for _ in range(4)]
     dirty = set()
     queues = [lines[cluster::4] for cluster in range(4)]
+    write_backs = []
+    env.request_listeners.append(lambda cluster, txn: write_backs.append(txn)
+                                 if txn.opcode == Req.WRITE_BACK_FULL else None)
 
     async def reader(cluster):
         agent = env.clusters[cluster]
@@ -99,8 +102,13 @@ async def test_recipe_footprint(dut):
                  f"{len(lines_hit)} lines, {len(tagged)} with the back-invalidation bit")
     if len(tagged) != len(back):
         env.fail("a SnpCleanInvalid without the back-invalidation bit in a read-only footprint")
-    if len(lines_hit) < FOOTPRINT - FILTER_ENTRIES:
-        env.fail(f"only {len(lines_hit)} lines back-invalidated, at least {FOOTPRINT - FILTER_ENTRIES} needed")
+    # Every allocation past the filter's capacity evicts an entry, unless a
+    # write-back freed one
+    needed = FOOTPRINT - FILTER_ENTRIES - len(write_backs)
+    env.log.info(f"{len(write_backs)} write-backs freed at most as many entries, so at least {needed} "
+                 f"back-invalidations")
+    if len(lines_hit) < needed:
+        env.fail(f"only {len(lines_hit)} lines back-invalidated, at least {needed} needed")
     for cluster, snoop in back:
         if snoop.line not in asked[cluster]:
             env.fail(f"back-invalidation of {snoop.line:#x} at cluster {cluster}, which never read it")

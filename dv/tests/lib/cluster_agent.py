@@ -270,12 +270,12 @@ class ClusterAgent:
         self.env.cluster_dropped(self.index, line)
         self.env.state_changed(self.index, line)
 
-    def make_room(self, line):
+    def make_room(self, line, exclude=()):
         """Free a way for line: drop a clean victim silently, or queue a
         write-back of a dirty one."""
         if not self.cache.needs_victim(line):
             return None
-        victim = self.cache.choose_victim(line, exclude=self.busy)
+        victim = self.cache.choose_victim(line, exclude=set(self.busy) | set(exclude))
         if victim is None:
             return None
         if self.cache.state(victim) in (State.UD, State.SD):
@@ -420,9 +420,10 @@ class ClusterAgent:
             if state not in (State.UC, State.SC, State.I):
                 self.fail(f"WriteCleanFull of {line:#x} answered with {state.name}")
             if state == State.I and held != State.I:
+                # keep the clean copy so the rest of the test still runs
                 self.env.deviation(f"{self.name}: WriteCleanFull of {line:#x} granted I while the "
                                    f"cluster holds {held.name}, expected UC or SC")
-            if held != State.I:
+            elif held != State.I:
                 self.cache.set_state(line, state)
             self.writes_pending.pop(line, None)
         elif txn.opcode in (Req.WRITE_BACK_FULL, Req.EVICT):

@@ -159,7 +159,10 @@ class DramModel:
         if address % LINE_BYTES:
             self.fail(f"read of unaligned address {address:#x}")
         line = line_of(address)
-        latest = self.ar_since + self.read_limit - 4 - 3 * len(self.reads)
+        # Leave four beats of channel time for every read ahead of this one,
+        # and for a later read that may hold the channel when this one is due.
+        ahead = len(self.reads) + (self.current is not None) + 1
+        latest = self.ar_since + self.read_limit - 4 - 4 * ahead
         earliest = cycle + 2
         start = self.rng.randint(earliest, max(earliest, latest))
         resp = AxiResp.SLVERR if line in self.read_errors else AxiResp.OKAY

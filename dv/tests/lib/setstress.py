@@ -24,3 +24,17 @@ async def run_set_stress(env, seed, cycles, lines, workers=1, gap=(0, 16)):
     env.log.info(f"{sum(agent.requests for agent in traffic)} requests, "
                  f"{len(back)} back-invalidation snoops")
     return traffic, back
+
+
+def back_invalidation_rounds(back, window=24):
+    """Group back-invalidation snoops into rounds: one round snoops every
+    present cluster with one identifier, within the snoop contract."""
+    rounds = []
+    open_rounds = {}
+    for _, snoop in sorted(back, key=lambda item: item[1].cycle):
+        key = (snoop.snoop_id, snoop.line)
+        first = open_rounds.get(key)
+        if first is None or snoop.cycle - first > window:
+            open_rounds[key] = snoop.cycle
+            rounds.append((snoop.line, snoop.cycle))
+    return rounds

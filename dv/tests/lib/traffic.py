@@ -37,6 +37,7 @@ class ClusterTraffic:
         self.sequence = 0
         self.requests = 0
         self.stopped = False
+        self.claimed = set()
 
     def value(self, line):
         self.sequence += 1
@@ -61,12 +62,16 @@ class ClusterTraffic:
         env, agent = self.env, self.agent
         resets = env.reset_count
         while env.cycle < until and not self.stopped and env.reset_count == resets:
-            free = [line for line in self.lines if not agent.line_busy(line)]
+            free = [line for line in self.lines if not agent.line_busy(line) and line not in self.claimed]
             if not free:
                 await ClockCycles(env.clock, 1)
                 continue
             line = self.rng.choice(free)
-            await self.step(line)
+            self.claimed.add(line)
+            try:
+                await self.step(line)
+            finally:
+                self.claimed.discard(line)
             low, high = self.gap
             if high:
                 await ClockCycles(env.clock, self.rng.randint(low, high))
@@ -82,7 +87,7 @@ class ClusterTraffic:
             agent.silent_evict(line)
             return
         if state == State.I:
-            victim = agent.make_room(line)
+            victim = agent.make_room(line, exclude=self.claimed)
             if victim is not None:
                 self.requests += 1
                 await victim.finished.wait()
