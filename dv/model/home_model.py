@@ -167,6 +167,7 @@ class HomeModel:
         self.back_invalidations = []
         self.snoop_count = 0
         self.late = set()
+        self.dram_error = False
 
     # Reset and configuration
 
@@ -253,6 +254,8 @@ class HomeModel:
         return self.copies[cluster].get(line, (State.I, None))[1]
 
     def set_copy(self, cluster, line, state, data=None):
+        if cluster is None:
+            return
         if state == State.I:
             self.copies[cluster].pop(line, None)
         else:
@@ -331,13 +334,15 @@ class HomeModel:
     def issue_evict(self, cluster, line):
         self.set_copy(cluster, line, State.I)
 
-    def cluster_request(self, cluster, opcode, line, late=()):
+    def cluster_request(self, cluster, opcode, line, late=(), dram_error=False):
         """Serve one cluster request at its point of serialization. Clusters
-        in late miss the snoop contract on this request."""
+        in late miss the snoop contract on this request, and dram_error
+        makes its DRAM read fail."""
         opcode = Req(opcode)
         err, index, region = self.check_region(cluster, line)
         outcome = Outcome(region=index)
         self.late = set(late)
+        self.dram_error = dram_error
         if err != Err.OKAY:
             outcome.err = err
             self.port_writes[cluster].pop(line, None)
@@ -353,8 +358,24 @@ class HomeModel:
         }.get(opcode)
         if handler is None:
             raise NotImplementedError(f"{opcode.name} is not in this release")
+        held = (self.copy_state(cluster, line), self.copy_data(cluster, line))
         handler(cluster, line, region, outcome)
+        if dram_error and outcome.dram_read:
+            self.fail_dram_read(cluster, line, held, outcome)
         return outcome
+
+    def fail_dram_read(self, cluster, line, held, outcome):
+        """The filter keeps what lookup wrote, but the requester gets ErrData,
+        keeps what it held, and the SLC keeps no copy of the failed fill."""
+        outcome.err = Err.DATA
+        outcome.state = State.I
+        outcome.data = None
+        self.set_copy(cluster, line, *held)
+        entry = self.slc.lookup(line)
+        if entry is not None and not entry[2]:
+            ways = self.slc.ways[self.slc.set_of(line)]
+            ways[ways.index(entry)] = None
+            del self.slc.index[line]
 
     def read_shared(self, cluster, line, region, outcome):
         if not region.shareable:
@@ -507,7 +528,7 @@ class HomeModel:
         resp = {Err.OKAY: AxiResp.OKAY, Err.DECODE: AxiResp.DECERR}.get(err, AxiResp.SLVERR)
         return resp, index, region
 
-    def io_read_line(self, port, line, snoopable):
+    def io_read_line(self, port, line, snoopable, dram_error=False):
         resp, index, region = self.io_check(port, line)
         outcome = Outcome(region=index)
         if resp != AxiResp.OKAY:
@@ -521,6 +542,9 @@ class HomeModel:
                 outcome.data = answer.data
         if outcome.data is None:
             outcome.data = self.read_poc(line, region, outcome)
+        if dram_error and outcome.dram_read:
+            self.fail_dram_read(None, line, (State.I, None), outcome)
+            resp = AxiResp.SLVERR
         return resp, outcome
 
     def io_write_line(self, port, line, data, strobe, snoopable):
@@ -545,7 +569,7 @@ class HomeModel:
         self.write_poc(line, data, region, strobe)
         return resp, outcome
 
-    def io_read(self, port, address, length, cache=0b0011, user=0):
+    def io_read(self, port, address, length, cache=0b0011, user=0, dram_error=False):
         """A read burst. This release takes single-line bursts only and answers
         any other with SLVERR and no side effect."""
         snoopable = self.snoopable(cache, user)
@@ -554,7 +578,7 @@ class HomeModel:
         if len(pieces(address, length)) > 1:
             return bytes(length), [AxiResp.SLVERR], [Outcome(err=Err.NON_DATA)]
         for line, offset, size in pieces(address, length):
-            resp, outcome = self.io_read_line(port, line, snoopable)
+            resp, outcome = self.io_read_line(port, line, snoopable, dram_error)
             responses.append(resp)
             outcomes.append(outcome)
             chunk = outcome.data if outcome.data is not None else bytes(LINE_BYTES)

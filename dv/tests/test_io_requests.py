@@ -82,3 +82,34 @@ async def test_io_noncoherent(dut):
     await io_read_step(env, 1, address_of(other + 1), LINE_BYTES)
 
     await final_image(env)
+
+
+@cocotb.test()
+async def test_io_narrow_bursts(dut):
+    """Narrow INCR bursts inside one line, merged beat by beat with their strobes."""
+    env = await start(dut, seed=23, watchdog=WATCHDOG)
+    line = shared_line(44)
+    env.watch_lines([line])
+    await cluster_step(env, 0, Req.READ_UNIQUE, line, store=tagged_line(0, 1, line))
+    steps = [
+        ("write", 4, 24, 2), ("read", 10, 8, 0), ("write", 33, 7, 0), ("read", 0, 64, 3),
+        ("write", 48, 16, 1), ("read", 32, 32, 2), ("write", 0, 64, 3), ("read", 60, 4, 1),
+    ]
+    for index, (kind, offset, length, size) in enumerate(steps):
+        port = env.ports[index % 4]
+        address = address_of(line) + offset
+        if kind == "write":
+            data = pattern(10 + index, length)
+            result = await port.master.write(address, data, size=size, cache=0b0011, user=1)
+            responses, _ = env.model.io_write(port.index, address, data, cache=0b0011, user=1)
+            if result.resp == 0:
+                env.io_write_done(port.name, address, data)
+        else:
+            result = await port.master.read(address, length, size=size, cache=0b0011, user=1)
+            data, responses, _ = env.model.io_read(port.index, address, length, cache=0b0011, user=1)
+            expect_equal(env, f"narrow read of {length} bytes at {offset}", result.data, data)
+            env.io_read_data(port.name, address, result.data)
+        expect_equal(env, f"narrow {kind} of {length} bytes at {offset} size {size}", int(result.resp),
+                     int(responses[0]))
+    env.check_copies_against_model([line])
+    await final_image(env)

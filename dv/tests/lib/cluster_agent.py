@@ -46,6 +46,7 @@ class Txn:
     with_data: bool = False
     beats: list = field(default_factory=list)
     pin_latency: int = None
+    late_compack: bool = False
     reserved_response: bool = False
     reserved_data: bool = False
     cancelled: bool = False
@@ -76,10 +77,12 @@ class Txn:
 @dataclass
 class SnoopPlan:
     """How a cluster answers one snoop: after delay cycles, late on purpose
-    (breaking the contract), or with a write-back of the line sent first."""
+    (breaking the contract), with a write-back of the line sent first, or
+    keeping its state until it answers, as a stalled cluster does."""
     delay: int
     late: bool = False
     write_back_first: bool = False
+    hold_state: bool = False
 
 
 @dataclass
@@ -118,6 +121,7 @@ class ResponseItem:
     pass_dirty: bool = False
     snoop: Snoop = None
     txn: Txn = None
+    deferred: bool = False
 
 
 class Pins:
@@ -160,6 +164,8 @@ class ClusterAgent:
         self.snoop_delay = snoop_delay
         self.compack_delay = compack_delay
         self.snoop_hooks = []
+        self.measured = []
+        self.compack_hook = None
         self.stores = 0
         self.latencies = {}
         self.reset_state()
@@ -319,7 +325,8 @@ class ClusterAgent:
     def take_snoop(self, cycle, opcode, snoop_id, line):
         if snoop_id in self.snoops_open:
             self.fail(f"snoop id {snoop_id} reused before it was answered")
-        if line in self.compack_wait:
+        waiting = self.compack_wait.get(line)
+        if waiting is not None and not (waiting.late_compack and cycle > waiting.end_cycle + COMPACK_CONTRACT):
             self.fail(f"snoop of line {line:#x} before the CompAck of its response")
         snoop = Snoop(cycle, opcode, snoop_id, line, self.cache.state(line))
         self.snoops_open[snoop_id] = snoop
@@ -349,6 +356,11 @@ class ClusterAgent:
             # A victim write-back not yet sent is dropped and the snoop is
             # answered from the cache.
             self.cancel_queued(queued)
+
+        if plan.hold_state:
+            self.response_items.append(ResponseItem(RspKind.SNOOP, snoop_id, cycle + plan.delay, deadline,
+                                                    snoop=snoop, deferred=True))
+            return
 
         write_pending = line in self.writes_pending
         snoop.answer = self.cache.snoop(line, opcode, write_pending)
@@ -472,6 +484,10 @@ class ClusterAgent:
         self.env.response_seen(self.index, txn)
         if txn.opcode in COMPACK_REQUESTS:
             delay = self.rng.randint(*self.compack_delay)
+            chosen = self.compack_hook(self, txn) if self.compack_hook is not None else None
+            if chosen is not None:
+                delay = chosen
+                txn.late_compack = delay > COMPACK_CONTRACT
             self.compack_wait[txn.line] = txn
             self.response_items.append(ResponseItem(RspKind.COMPACK, txn.txn_id, cycle + delay,
                                                     cycle + COMPACK_CONTRACT, txn=txn))
@@ -497,6 +513,7 @@ class ClusterAgent:
         txn.pin_latency = self.measure(txn)
         if txn.pin_latency is not None:
             self.latencies.setdefault(txn.opcode, []).append(txn.pin_latency)
+            self.measured.append(txn)
         self.outstanding.pop(txn.txn_id, None)
         if txn in self.sent_order:
             self.sent_order.remove(txn)
@@ -642,9 +659,23 @@ class ClusterAgent:
             return None
         return min(ready, key=lambda item: item.deadline)
 
+    def answer_deferred(self, item, cycle):
+        """A stalled cluster takes the snoop only now, so its state and data
+        are those at the answer."""
+        snoop = item.snoop
+        snoop.answer = self.cache.snoop(snoop.line, snoop.opcode, snoop.line in self.writes_pending)
+        self.env.state_changed(self.index, snoop.line)
+        answer = snoop.answer
+        self.pins.write("rsp_state", int(answer.state))
+        self.pins.write("rsp_data", int(answer.data is not None))
+        self.pins.write("rsp_pass_dirty", int(answer.pass_dirty))
+        if answer.data is not None:
+            self.transfers.append(Transfer(DatKind.SNOOP, snoop.snoop_id, answer.data, cycle + 1,
+                                           cycle + 1, snoop=snoop))
+
     def send_response(self, item, cycle):
         self.response_items.remove(item)
-        if cycle > item.deadline and item.kind == RspKind.COMPACK:
+        if cycle > item.deadline and item.kind == RspKind.COMPACK and not item.txn.late_compack:
             self.fail(f"CompAck for tag {item.ident} sent late by the testbench")
         pins = self.pins
         pins.write("rsp_valid", 1)
@@ -662,6 +693,8 @@ class ClusterAgent:
         else:
             snoop = item.snoop
             snoop.response_cycle = cycle
+            if item.deferred:
+                self.answer_deferred(item, cycle)
             self.close_snoop(snoop)
 
     def close_snoop(self, snoop):
