@@ -71,11 +71,12 @@ module slh_mem_port
   typedef logic [WriteIndexWidth-1:0] write_index_t;
   typedef logic [WriteCountWidth-1:0] write_count_t;
 
-  typedef enum logic [1:0] {
-    ReadIdle    = 2'd0,
-    ReadCheck   = 2'd1,
-    ReadAddress = 2'd2,
-    ReadDram    = 2'd3
+  typedef enum logic [2:0] {
+    ReadIdle    = 3'd0,
+    ReadCheck   = 3'd1,
+    ReadAddress = 3'd2,
+    ReadDram    = 3'd3,
+    ReadServe   = 3'd4
   } read_state_e;
 
   // ---------------------------------------------------------------------------
@@ -98,7 +99,9 @@ module slh_mem_port
   write_count_t                     wq_unsent_w_q;
   beat_index_t                      w_beat_q;
 
-  // Enqueue, tracker first, then the victim buffer
+  // Enqueue, tracker first, then the victim buffer. Slots held for a waiting
+  // read are skipped over by stalling.
+  logic            [WriteDepth-1:0] slot_held;
   logic                             push_wr;
   logic                             push_victim;
   write_count_t                     push_count;
@@ -117,8 +120,10 @@ module slh_mem_port
     end
   end
 
-  assign wr_ready_o = (wq_count_q != write_count_t'(WriteDepth)) && !wr_victim_match;
-  assign victim_ready_o = (32'(wq_count_q) + 32'(wr_valid_i)) < WriteDepth;
+  assign wr_ready_o = (wq_count_q != write_count_t'(WriteDepth)) && !wr_victim_match &&
+      !slot_held[wq_tail_q];
+  assign victim_ready_o = ((32'(wq_count_q) + 32'(wr_valid_i)) < WriteDepth) &&
+      !slot_held[victim_slot];
   assign push_wr = wr_valid_i && wr_ready_o;
   assign push_victim = victim_valid_i && victim_ready_o;
   assign push_count = write_count_t'(push_wr) + write_count_t'(push_victim);
@@ -257,6 +262,7 @@ module slh_mem_port
   // ---------------------------------------------------------------------------
 
   read_state_e [NumEntries-1:0] read_state_q;
+  write_index_t [NumEntries-1:0] read_slot_q;
 
   // One read is checked against the queues per cycle: a new arrival first, else
   // the lowest entry still waiting for its line to settle.
@@ -308,28 +314,83 @@ module slh_mem_port
     end
   end
 
-  // A read that can be served from the queue starts at once when the return
-  // path is free, and is checked again otherwise, because its slot may retire
-  // before the path frees up.
+  // A read that matches a full queued write is served from it. When the return
+  // path is busy the read waits with its slot held, so the slot is not reused
+  // even if the write's B response retires it meanwhile. Waiting reads go first.
+  logic   serve_wait_valid;
+  entry_t serve_wait_entry;
+
+  always_comb begin
+    slot_held = '0;
+    serve_wait_valid = 1'b0;
+    serve_wait_entry = '0;
+    for (int e = NumEntries - 1; e >= 0; e--) begin
+      if (read_state_q[e] == ReadServe) begin
+        slot_held[read_slot_q[e]] = 1'b1;
+        serve_wait_valid = 1'b1;
+        serve_wait_entry = entry_t'(e);
+      end
+    end
+  end
+
   logic check_wait;
+  logic queue_match;
+  logic serve_from_wait;
+  logic serve_from_check;
   logic serve_start;
+  entry_t serve_start_entry;
+  write_index_t serve_start_slot;
 
-  assign serve_start = check_valid && !victim_hit && wq_hit && wq_full_q[wq_hit_slot] &&
-      !serve_active_q;
-  assign check_wait = victim_hit || (wq_hit && !serve_start);
+  assign check_wait = victim_hit || (wq_hit && !wq_full_q[wq_hit_slot]);
+  assign queue_match = check_valid && !check_wait && wq_hit;
+  assign serve_from_wait = !serve_active_q && serve_wait_valid;
+  assign serve_from_check = !serve_active_q && !serve_wait_valid && queue_match;
+  assign serve_start = serve_from_wait || serve_from_check;
+  assign serve_start_entry = serve_from_wait ? serve_wait_entry : check_entry;
+  assign serve_start_slot = serve_from_wait ? read_slot_q[serve_wait_entry] : wq_hit_slot;
 
-  // AR issue, lowest entry first
+  // A victim that reaches the queue answers every read that was waiting for it
+  logic [NumEntries-1:0] push_match;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      if (check_valid && (check_entry == entry_t'(e))) begin
+        push_match[e] = check_wait && (check_line == victim_i.line);
+      end else begin
+        push_match[e] = (read_state_q[e] == ReadCheck) && (read_line_q[e] == victim_i.line);
+      end
+      push_match[e] = push_match[e] && push_victim && (&victim_i.strb);
+    end
+  end
+
+  // AR issue, lowest entry first. Once offered, the AR stays on that entry
+  // until it is taken, as AXI requires.
   logic   ar_pending;
+  entry_t ar_lowest;
   entry_t ar_entry;
+  logic   ar_held_q;
+  entry_t ar_held_entry_q;
 
   always_comb begin
     ar_pending = 1'b0;
-    ar_entry   = '0;
+    ar_lowest  = '0;
     for (int e = NumEntries - 1; e >= 0; e--) begin
       if (read_state_q[e] == ReadAddress) begin
         ar_pending = 1'b1;
-        ar_entry   = entry_t'(e);
+        ar_lowest  = entry_t'(e);
       end
+    end
+  end
+
+  assign ar_entry = ar_held_q ? ar_held_entry_q : ar_lowest;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_held_q <= 1'b0;
+      ar_held_entry_q <= '0;
+    end else begin
+      ar_held_q <= dram_ar_valid_o && !dram_ar_ready_i;
+      ar_held_entry_q <= ar_entry;
     end
   end
 
@@ -364,6 +425,7 @@ module slh_mem_port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_state_q <= '{default: ReadIdle};
+      read_slot_q <= '0;
       read_line_q <= '0;
       serve_active_q <= 1'b0;
       serve_entry_q <= '0;
@@ -373,7 +435,23 @@ module slh_mem_port
         read_line_q[rd_i.entry] <= rd_i.line;
       end
       if (check_valid) begin
-        read_state_q[check_entry] <= check_wait ? ReadCheck : serve_start ? ReadIdle : ReadAddress;
+        read_slot_q[check_entry] <= wq_hit_slot;
+        if (check_wait) begin
+          read_state_q[check_entry] <= ReadCheck;
+        end else if (queue_match) begin
+          read_state_q[check_entry] <= serve_from_check ? ReadIdle : ReadServe;
+        end else begin
+          read_state_q[check_entry] <= ReadAddress;
+        end
+      end
+      if (serve_from_wait) begin
+        read_state_q[serve_wait_entry] <= ReadIdle;
+      end
+      for (int e = 0; e < NumEntries; e++) begin
+        if (push_match[e]) begin
+          read_state_q[e] <= ReadServe;
+          read_slot_q[e]  <= victim_slot;
+        end
       end
       if (dram_ar_valid_o && dram_ar_ready_i) begin
         read_state_q[ar_entry] <= ReadDram;
@@ -384,7 +462,7 @@ module slh_mem_port
 
       if (serve_start) begin
         serve_active_q <= 1'b1;
-        serve_entry_q  <= check_entry;
+        serve_entry_q  <= serve_start_entry;
         serve_beat_q   <= '0;
       end else if (serve_active_q) begin
         serve_beat_q <= serve_beat_q + beat_index_t'(1);
@@ -397,7 +475,7 @@ module slh_mem_port
 
   always_ff @(posedge clk_i) begin
     if (serve_start) begin
-      serve_data_q <= wq_data_q[wq_hit_slot];
+      serve_data_q <= wq_data_q[serve_start_slot];
     end
   end
 
@@ -450,7 +528,8 @@ module slh_mem_port
   `SLH_ASSERT(AwOrderKept, 32'(wq_unsent_aw_q) <= 32'(wq_count_q))
   `SLH_ASSERT(AwStable, dram_aw_valid_o && !dram_aw_ready_i |=> dram_aw_valid_o && $stable
                         (dram_aw_o))
-  `SLH_ASSERT(ArStable, dram_ar_valid_o && !dram_ar_ready_i |=> $stable(dram_ar_o))
+  `SLH_ASSERT(ArStable, dram_ar_valid_o && !dram_ar_ready_i |=> dram_ar_valid_o && $stable
+                        (dram_ar_o))
   `SLH_ASSERT(WStable, dram_w_valid_o && !dram_w_ready_i |=> dram_w_valid_o && $stable(dram_w_o))
 
 endmodule
