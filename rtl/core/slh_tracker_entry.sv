@@ -899,6 +899,9 @@ module slh_tracker_entry
               lookup_rsp_valid_i && (lookup_rsp_i.entry == ThisEntry) |-> lookup_busy_q)
   `SLH_ASSERT(NoRetryForWayUpdates, rsp_retry |-> (lookup_kind_q != LookupSlcDrop))
   `SLH_ASSERT(RewriteWithBiSlotFree, rsp_rewrite && lookup_rsp_i.back_inval_valid |-> !bi_claim_q)
+  // A round that can time out needs a filter hit, and only a miss allocates,
+  // so a rewrite never waits for a back-invalidation of its own access.
+  `SLH_ASSERT(RewriteFindsBiSlotFree, settle && decide_rewrite |-> !bi_claim_q)
   `SLH_ASSERT(AnsweredAccessWasReleased, rsp_access |-> released_i)
   `SLH_ASSERT(SnoopDataOnlyForOpenRound, (snoop_beat_now != '0) |-> round_busy_q)
   `SLH_ASSERT(BiDataOnlyForOpenRound, (bi_beat_now != '0) |-> bi_round_busy_q)

@@ -213,6 +213,7 @@ module tb_tracker;
   cache_state_e cluster_state    [  NumClusters] [line_addr_t];
   line_t        cluster_data     [  NumClusters] [line_addr_t];
   bit           cluster_mute     [  NumClusters];
+  line_addr_t   evict_on_lookup  [  line_addr_t];
   int unsigned  lookups_seen     [lookup_kind_e];
   int unsigned  last_lookup_cycle[  line_addr_t];
 
@@ -228,6 +229,19 @@ module tb_tracker;
   lookup_rsp_t lookup_pipe      [LookupLatency];
   logic        lookup_pipe_valid[LookupLatency];
 
+  // A test can make the filter evict a chosen line when another line is
+  // looked up, as a full set would
+  function automatic void evict_victim(lookup_req_t req, inout lookup_rsp_t rsp);
+    line_addr_t victim;
+    if (!evict_on_lookup.exists(req.line) || filter_state.exists(req.line)) return;
+    victim = evict_on_lookup[req.line];
+    if (!filter_state.exists(victim)) return;
+    rsp.back_inval_valid = 1'b1;
+    rsp.back_inval_line = victim;
+    rsp.back_inval_targets = filter_state[victim].presence;
+    filter_state.delete(victim);
+  endfunction
+
   function automatic lookup_rsp_t lookup_answer(lookup_req_t req);
     lookup_rsp_t   rsp;
     filter_t       entry;
@@ -239,12 +253,18 @@ module tb_tracker;
     rsp.line = req.line;
     r = int'(req.requester);
     if (req.kind == LookupFilterRewrite) begin
+      rsp.filter_used = 1'b1;
+      rsp.filter_hit  = filter_state.exists(req.line);
+      evict_victim(req, rsp);
       filter_state[req.line] = '{
           req.rewrite_presence,
           req.rewrite_owner_valid,
           int'(req.rewrite_owner)
       };
       return rsp;
+    end
+    if (req.kind == LookupAccess) begin
+      evict_victim(req, rsp);
     end
     if (req.kind == LookupSlcDrop) begin
       slc_state.delete(req.line);
@@ -602,6 +622,7 @@ module tb_tracker;
   localparam line_addr_t LineA = line_addr_t'(34'h0_0000_1040);
   localparam line_addr_t LineB = line_addr_t'(34'h0_0000_2081);
   localparam line_addr_t LineC = line_addr_t'(34'h0_0000_30c2);
+  localparam line_addr_t LineD = line_addr_t'(34'h0_0000_4103);
 
   initial begin
     cycle = 0;
@@ -619,6 +640,7 @@ module tb_tracker;
     dram_state[LineA] = pattern(1);
     dram_state[LineB] = pattern(2);
     dram_state[LineC] = pattern(3);
+    dram_state[LineD] = pattern(4);
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
@@ -691,6 +713,46 @@ module tb_tracker;
         "late owner kept");
     check(!filter_state[LineB].presence[3], "requester not added");
     cluster_mute[2] = 1'b0;
+
+    // A rewrite after a timeout finds its line evicted. Entry 4 times out on
+    // C, and entry 0's ReadShared of D allocates in the filter and evicts C,
+    // whose back-invalidation waits behind entry 4. Entry 4's rewrite then
+    // allocates C again and evicts D in turn.
+    filter_state.delete(LineA);
+    filter_state[LineC] = '{cluster_mask_t'(4'b0100), 1'b1, 2};
+    filter_state.delete(LineD);
+    cluster_state[2][LineC] = StateUD;
+    cluster_data[2][LineC] = pattern(55);
+    cluster_mute[2] = 1'b1;
+    evict_on_lookup[LineD] = LineC;
+    evict_on_lookup[LineC] = LineD;
+    begin
+      int unsigned bi_rounds;
+      bi_rounds = 0;
+      fork
+        forever begin
+          @(posedge clk);
+          if (round_valid && round.back_inval) bi_rounds++;
+        end
+      join_none
+      admit(entry_t'(4), requester_t'(1), OpReadUnique, LineC, txn_id_t'(8));
+      repeat (4) @(posedge clk);
+      admit(entry_t'(0), requester_t'(0), OpReadShared, LineD, txn_id_t'(9));
+      wait_answer(1, txn_id_t'(8));
+      wait_answer(0, txn_id_t'(9));
+      check(answers[1][8].err == ErrNonData, "timeout answered with an error");
+      check(answers[0][9].with_data && (answers[0][9].data == pattern(4)), "reader served");
+      wait_idle(600);
+      disable fork;
+      check(bi_rounds == 2, "both evicted lines back-invalidated");
+    end
+    check(filter_state.exists(LineC
+          ) && filter_state[LineC].presence[2] && filter_state[LineC].owner_valid &&
+              (filter_state[LineC].owner == 2),
+          "late owner kept after the line was allocated again");
+    check(!filter_state.exists(LineD), "second line evicted by the rewrite");
+    cluster_mute[2] = 1'b0;
+    evict_on_lookup.delete();
 
     repeat (10) @(posedge clk);
     if (errors == 0) begin
