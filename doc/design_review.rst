@@ -87,7 +87,7 @@ Findings on the plan
        the filter keeps the late cluster present and owner. Quarantine is
        per cluster and identifier, and a round that needs a quarantined
        pair times out at once. CompAck has an 8-cycle contract and a timer.
-     - no test yet
+     - ``test_dr08_snoop_timeout``
    * - DR-9
      - A DRAM read error left the filled SLC way valid, so a later read hit
        the bad data with a normal response. A write error on a dirty victim
@@ -96,7 +96,7 @@ Findings on the plan
      - A read error invalidates the filled way before the line is released.
        Cluster responses carry an error field. Write errors are logged with
        their address and raise the interrupt.
-     - no test yet
+     - ``test_dr09_dram_errors``
    * - DR-10
      - The block is reset while a DRAM write burst is half sent. The
        controller, not reset, takes the next burst's beats as the rest of
@@ -114,7 +114,7 @@ Findings on the plan
      - Across a swap the slot wait is the longest gap from an old slot to
        the first new slot, and software programs the bound registers from
        it.
-     - no test yet
+     - ``test_dr11_table_swap``
    * - DR-12
      - The sum counted admission to release twice, and with the maintenance
        engine able to reach every region the default case came to 386 to
@@ -138,7 +138,7 @@ Findings on the plan
      - high
      - CompAck must come within 8 cycles of the last response beat. A
        timer enforces it and the 8 cycles are part of H (61).
-     - ``test_latency_random`` for the bound, no test yet for the timer
+     - ``test_dr14_compack_timeout``, ``test_latency_random``
    * - DR-15
      - With "any way" as the last victim choice, one line could be
        back-invalidated again and again while its chain waited, meeting up
