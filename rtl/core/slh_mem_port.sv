@@ -349,8 +349,21 @@ module slh_mem_port
   assign serve_start_entry = serve_from_wait ? serve_wait_entry : check_entry;
   assign serve_start_slot = serve_from_wait ? read_slot_q[serve_wait_entry] : wq_hit_slot;
 
-  // A victim that reaches the queue answers every read that was waiting for it
+  // A victim that reaches the queue answers every read that was waiting for
+  // it, unless a younger victim of the same line is still on its way. A line
+  // can be evicted again while its first victim waits, after a full-line
+  // write filled it without a read.
   logic [NumEntries-1:0] push_match;
+  logic [VictimDepth+1:0] push_line_match;
+  logic push_youngest;
+
+  always_comb begin
+    for (int v = 0; v < VictimDepth + 2; v++) begin
+      push_line_match[v] = victim_line_valid_i[v] && (victim_line_i[v] == victim_i.line);
+    end
+  end
+
+  assign push_youngest = $countones(push_line_match) <= 1;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
@@ -359,7 +372,7 @@ module slh_mem_port
       end else begin
         push_match[e] = (read_state_q[e] == ReadCheck) && (read_line_q[e] == victim_i.line);
       end
-      push_match[e] = push_match[e] && push_victim && (&victim_i.strb);
+      push_match[e] = push_match[e] && push_victim && push_youngest && (&victim_i.strb);
     end
   end
 
