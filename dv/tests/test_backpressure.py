@@ -1,5 +1,4 @@
-"""Random traffic with pauses on every AXI channel, a DRAM that stalls its
-ready signals, and clusters that return home credits slowly."""
+"""Random traffic under backpressure on every channel."""
 
 import random
 
@@ -13,6 +12,8 @@ CYCLES = 10_000
 
 @cocotb.test()
 async def test_backpressure(dut):
+    """Random traffic with pauses on every AXI channel, a DRAM that stalls its
+    ready signals, and clusters that return home credits slowly."""
     env = await start(dut, seed=91, watchdog=CYCLES + 40_000, slow_credits=True, dram_stalls=True)
     env.track_model = False
     for port in env.ports:

@@ -1,5 +1,4 @@
-"""DR-1: a SnpShared that meets a buffered write-back takes a copy and the
-write-back still writes the SLC."""
+"""Review finding DR-1: SnpShared against a buffered write-back."""
 
 import cocotb
 
@@ -10,6 +9,8 @@ from model.encodings import Req, Snp, State, tagged_line
 
 @cocotb.test()
 async def test_dr01_snpshared_vs_writeback(dut):
+    """A SnpShared that meets a buffered write-back takes a copy and the
+    write-back still writes the SLC."""
     env = await start(dut, seed=61, watchdog=30_000, before=lambda env: env.clusters[0].set_manual_credits(1, 1))
     line, blocker_line = shared_line(100), shared_line(101)
     env.watch_lines([line, blocker_line])

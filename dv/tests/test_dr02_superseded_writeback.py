@@ -1,5 +1,4 @@
-"""DR-2: a write-back superseded by SnpUnique writes nothing and leaves the
-new owner in the filter."""
+"""Review finding DR-2: a superseded write-back."""
 
 import cocotb
 
@@ -10,6 +9,8 @@ from model.encodings import Req, Snp, State, tagged_line
 
 @cocotb.test()
 async def test_dr02_superseded_writeback(dut):
+    """A write-back superseded by SnpUnique writes nothing and leaves the
+    new owner in the filter."""
     env = await start(dut, seed=62, watchdog=30_000, before=lambda env: env.clusters[0].set_manual_credits(1, 1))
     line, blocker_line = shared_line(110), shared_line(111)
     env.watch_lines([line, blocker_line])

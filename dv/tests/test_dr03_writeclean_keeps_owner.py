@@ -1,5 +1,4 @@
-"""DR-3: WriteCleanFull leaves the writer as owner, so its later silent
-store is still snooped."""
+"""Review finding DR-3: WriteCleanFull keeps the owner."""
 
 import cocotb
 
@@ -9,6 +8,8 @@ from model.encodings import Req, Snp, State, tagged_line
 
 @cocotb.test()
 async def test_dr03_writeclean_keeps_owner(dut):
+    """WriteCleanFull leaves the writer as owner, so its later silent
+    store is still snooped."""
     env = await start(dut, seed=63, watchdog=30_000)
     for round_index in range(3):
         line = shared_line(120 + round_index)

@@ -1,5 +1,4 @@
-"""DR-4: with both write-back credits held by buffered write-backs, a
-snooped cluster still returns its snoop data and the home takes it."""
+"""Review finding DR-4: snoop data needs no credit."""
 
 import cocotb
 
@@ -10,6 +9,8 @@ from model.encodings import Req, Snp, State, tagged_line
 
 @cocotb.test()
 async def test_dr04_snoop_data_no_credit(dut):
+    """With both write-back credits held by buffered write-backs, a
+    snooped cluster still returns its snoop data and the home takes it."""
     env = await start(dut, seed=64, watchdog=30_000, before=lambda env: env.clusters[0].set_manual_credits(1, 1))
     agent = env.clusters[0]
     first, second, snooped, blocker_line = (shared_line(130 + index) for index in range(4))

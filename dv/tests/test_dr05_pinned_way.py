@@ -1,5 +1,4 @@
-"""DR-5: a CleanUnique owes its SLC way the dirty data of a slow snoop while
-AXI reads fill the same SLC set. The way must not be reused meanwhile."""
+"""Review finding DR-5: SLC way pinning."""
 
 import cocotb
 
@@ -13,6 +12,9 @@ FILLS = 12
 
 @cocotb.test()
 async def test_dr05_pinned_way(dut):
+    """A CleanUnique owes its SLC way the dirty data of a slow snoop
+    while AXI reads fill the same SLC set. The way must not be reused
+    meanwhile."""
     env = await start(dut, seed=65, watchdog=60_000)
     for round_index in range(4):
         line = shared_line(140 + round_index)

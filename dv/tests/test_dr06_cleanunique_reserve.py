@@ -1,5 +1,4 @@
-"""DR-6: a CleanUnique waits for a data credit before admission, because it
-may turn into a ReadUnique that returns data."""
+"""Review finding DR-6: CleanUnique reserves data room."""
 
 import cocotb
 
@@ -9,6 +8,8 @@ from model.encodings import Req, State, tagged_line
 
 @cocotb.test()
 async def test_dr06_cleanunique_reserve(dut):
+    """A CleanUnique waits for a data credit before admission, because it
+    may turn into a ReadUnique that returns data."""
     env = await start(dut, seed=66, watchdog=30_000, before=lambda env: env.clusters[1].set_manual_credits(4, 1))
     requester = env.clusters[1]
     for round_index in range(2):

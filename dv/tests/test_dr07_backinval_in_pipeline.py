@@ -1,5 +1,4 @@
-"""DR-7: requests to lines of one overfull filter set, so that back-
-invalidations keep meeting transactions on their victim lines."""
+"""Review finding DR-7: back-invalidation against the lookup pipeline."""
 
 import random
 
@@ -13,6 +12,8 @@ CYCLES = 14_000
 
 @cocotb.test()
 async def test_dr07_backinval_in_pipeline(dut):
+    """Requests to lines of one overfull filter set, so that back-
+    invalidations keep meeting transactions on their victim lines."""
     env = await start(dut, seed=67, watchdog=CYCLES + 40_000)
     env.track_model = False
     lines = set_lines(12)

@@ -1,6 +1,4 @@
-"""DR-8: a stalled owner misses the snoop contract. The requester gets an
-error and no data, the late owner stays owner, and its dirty line is read
-correctly once it answers."""
+"""Review finding DR-8: snoop contract timeout."""
 
 import cocotb
 
@@ -15,6 +13,9 @@ SNOOP_TIMEOUT = 24
 
 @cocotb.test()
 async def test_dr08_snoop_timeout(dut):
+    """A stalled owner misses the snoop contract. The requester gets an
+    error and no data, the late owner stays owner, and its dirty line is
+    read correctly once it answers."""
     env = await start(dut, seed=68, watchdog=40_000)
     line = shared_line(190)
     env.watch_lines([line])

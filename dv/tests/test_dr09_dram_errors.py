@@ -1,5 +1,4 @@
-"""DR-9: a DRAM read error reaches the requester as an error and leaves no
-copy in the SLC, so the next read goes to DRAM again and gets good data."""
+"""Review finding DR-9: DRAM read errors."""
 
 import cocotb
 
@@ -10,6 +9,8 @@ from model.encodings import LINE_BYTES, AxiResp, Req, State, address_of
 
 @cocotb.test()
 async def test_dr09_dram_errors(dut):
+    """A DRAM read error reaches the requester as an error and leaves no
+    copy in the SLC, so the next read goes to DRAM again and gets good data."""
     env = await start(dut, seed=71, watchdog=30_000)
     lines = [shared_line(192 + index) for index in range(3)]
     env.watch_lines(lines)

@@ -1,6 +1,4 @@
-"""DR-10: reset in the middle of traffic with every agent reset with the
-home, then accesses from the first cycle after reset, held off until init
-is done and then served from what DRAM kept."""
+"""Review finding DR-10: reset in mid-traffic."""
 
 import random
 
@@ -35,6 +33,9 @@ async def first_valid(env, signal, limit):
 
 @cocotb.test()
 async def test_dr10_reset_mid_traffic(dut):
+    """Reset in the middle of traffic with every agent reset with the
+    home, then accesses from the first cycle after reset, held off until
+    init is done and then served from what DRAM kept."""
     env = await start(dut, seed=70, watchdog=40_000)
     env.track_model = False
     rng = random.Random(70)

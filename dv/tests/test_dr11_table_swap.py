@@ -1,6 +1,4 @@
-"""DR-11: a table swap with traffic in flight. Cluster 0 moves from slots 0,
-8, 16 and 24 to 7, 15, 23 and 31. Across the swap its bound grows to the
-gap from its last old slot to its first new one."""
+"""Review finding DR-11: schedule table swap."""
 
 import random
 
@@ -30,6 +28,9 @@ def new_table():
 
 @cocotb.test()
 async def test_dr11_table_swap(dut):
+    """A table swap with traffic in flight. Cluster 0 moves from slots
+    0, 8, 16 and 24 to 7, 15, 23 and 31. Across the swap its bound grows to
+    the gap from its last old slot to its first new one."""
     env = await start(dut, regions=regions(), seed=72, watchdog=60_000)
     env.track_model = False
     table = new_table()

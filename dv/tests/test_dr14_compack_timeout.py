@@ -1,6 +1,4 @@
-"""DR-14: a cluster holds back its CompAck. The home releases the line after
-the CompAck contract and raises the interrupt, and the next request on the
-line completes."""
+"""Review finding DR-14: CompAck timeout."""
 
 import cocotb
 
@@ -14,6 +12,9 @@ COMPACK_TIMEOUT = 8
 
 @cocotb.test()
 async def test_dr14_compack_timeout(dut):
+    """A cluster holds back its CompAck. The home releases the line
+    after the CompAck contract and raises the interrupt, and the next
+    request on the line completes."""
     env = await start(dut, seed=69, watchdog=40_000)
     line = shared_line(191)
     env.watch_lines([line])

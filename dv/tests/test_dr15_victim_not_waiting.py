@@ -1,5 +1,4 @@
-"""DR-15: a line with a waiting transaction is never the filter's victim, so
-every transaction meets at most one back-invalidation and keeps its bound."""
+"""Review finding DR-15: filter victims never have waiters."""
 
 import random
 
@@ -16,6 +15,9 @@ CYCLES = 14_000
 
 @cocotb.test()
 async def test_dr15_victim_not_waiting(dut):
+    """A line with a waiting transaction is never the filter's victim,
+    so every transaction meets at most one back-invalidation and keeps its
+    bound."""
     regions = [RegionSetting(0, SHARED_BASE, SHARED_LIMIT, CLUSTERS | MAINTENANCE, shareable=True,
                              time_critical=True)]
     env = await start(dut, regions=regions, seed=75, watchdog=CYCLES + 40_000)

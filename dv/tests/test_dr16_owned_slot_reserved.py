@@ -1,5 +1,4 @@
-"""DR-16: AXI ports backlogged on best-effort lines take the shared tracker
-entries in reclaimed slots, and a cluster is still admitted in its own slot."""
+"""Review finding DR-16: owned slots use reserved entries."""
 
 import random
 
@@ -13,6 +12,9 @@ CYCLES = 10_000
 
 @cocotb.test()
 async def test_dr16_owned_slot_reserved(dut):
+    """AXI ports backlogged on best-effort lines take the shared tracker
+    entries in reclaimed slots, and a cluster is still admitted in its own
+    slot."""
     env = await start(dut, regions=regions(), seed=76, watchdog=CYCLES + 40_000)
     env.track_model = False
     await run_latency(env, 76, CYCLES, io_workers=16, cluster_gap=(40, 160))

@@ -1,6 +1,4 @@
-"""Random traffic at the layout size (32 KiB SLC, 1,024-entry filter), then
-every dirty line written back, the SLC swept by reads of other lines, and
-the DRAM image compared with the newest write of every line."""
+"""DRAM image after random traffic at the layout size."""
 
 import random
 
@@ -19,6 +17,9 @@ CYCLES = 8000
 
 @cocotb.test()
 async def test_dram_image(dut):
+    """Random traffic at the layout size (32 KiB SLC, 1,024-entry filter), then
+    every dirty line written back, the SLC swept by reads of other lines,
+    and the DRAM image compared with the newest write of every line."""
     env = await start(dut, seed=97, watchdog=CYCLES + 60_000, filter_entries=FILTER_ENTRIES, slc_kib=SLC_KIB)
     env.track_model = False
     build = await env.regs.read(BUILD)

@@ -1,5 +1,4 @@
-"""Validation recipes of the coherency reference: both directions between a
-cluster and an AXI master, and a footprint larger than the snoop filter."""
+"""Validation recipes of the coherency reference."""
 
 import random
 

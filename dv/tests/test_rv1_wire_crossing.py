@@ -1,5 +1,4 @@
-"""RV-1: a cluster sends WriteBackFull of X in the cycle a SnpUnique of X
-reaches it and answers without data. The requester still gets the data."""
+"""Review finding RV-1: write-back crossing a snoop on the wires."""
 
 import cocotb
 
@@ -10,6 +9,8 @@ from model.encodings import Req, Snp, State, tagged_line
 
 @cocotb.test()
 async def test_rv1_wire_crossing(dut):
+    """A cluster sends WriteBackFull of X in the cycle a SnpUnique of X
+    reaches it and answers without data. The requester still gets the data."""
     env = await start(dut, seed=81, watchdog=30_000)
     for round_index, (writer, reader, opcode) in enumerate(
             [(0, 1, Req.READ_UNIQUE), (2, 3, Req.READ_UNIQUE), (1, 0, Req.CLEAN_UNIQUE),

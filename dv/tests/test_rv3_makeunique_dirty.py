@@ -1,5 +1,4 @@
-"""RV-3: dirty data that comes back to a MakeUnique goes into the SLC, so a
-requester that never writes the line loses nothing."""
+"""Review finding RV-3: MakeUnique keeps dirty data."""
 
 import cocotb
 
@@ -9,6 +8,8 @@ from model.encodings import Req, Snp, State, tagged_line
 
 @cocotb.test()
 async def test_rv3_makeunique_dirty(dut):
+    """Dirty data that comes back to a MakeUnique goes into the SLC, so a
+    requester that never writes the line loses nothing."""
     env = await start(dut, seed=83, watchdog=30_000)
     for round_index in range(3):
         line = shared_line(170 + round_index)

@@ -1,6 +1,4 @@
-"""RV-5: in a round with two targets one cluster breaks the snoop contract
-while the other returns dirty data in time. The requester gets an error and
-the dirty data survives in the SLC."""
+"""Review finding RV-5: a timed-out round keeps dirty data."""
 
 import cocotb
 
@@ -14,6 +12,9 @@ LATE = 48
 
 @cocotb.test()
 async def test_rv5_timeout_keeps_dirty(dut):
+    """In a round with two targets one cluster breaks the snoop contract
+    while the other returns dirty data in time. The requester gets an error
+    and the dirty data survives in the SLC."""
     env = await start(dut, seed=85, watchdog=40_000)
     line = shared_line(180)
     env.watch_lines([line])

@@ -7,8 +7,8 @@ from cocotb.triggers import ClockCycles
 
 from model.encodings import LINE_BYTES, Req, State, address_of, tagged_line
 
-# Requests a cluster may send from each state, with weights. None is a
-# silent store or a silent drop, handled without a request.
+# Requests a cluster may send from each state, with weights. A store or a
+# drop is silent and sends nothing.
 CHOICES = {
     State.I: [(Req.READ_SHARED, 45), (Req.READ_UNIQUE, 30), (Req.MAKE_UNIQUE, 25)],
     State.SC: [(Req.CLEAN_UNIQUE, 40), (Req.READ_UNIQUE, 20), (Req.EVICT, 20), ("drop", 20)],
