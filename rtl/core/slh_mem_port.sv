@@ -79,6 +79,17 @@ module slh_mem_port
     ReadServe   = 3'd4
   } read_state_e;
 
+  // The DRAM side takes no response while we are in reset
+  logic running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Write queue
   // ---------------------------------------------------------------------------
@@ -168,7 +179,7 @@ module slh_mem_port
   assign aw_fire = dram_aw_valid_o && dram_aw_ready_i;
   assign w_fire = dram_w_valid_o && dram_w_ready_i;
   assign w_last_fire = w_fire && dram_w_o.last;
-  assign dram_b_ready_o = 1'b1;
+  assign dram_b_ready_o = running_q;
   assign b_fire = dram_b_valid_i && (wq_count_q != '0);
 
   // W beats of a line go out only after its AW, which AXI does not require but
@@ -418,7 +429,7 @@ module slh_mem_port
 
   // Queue data has priority over DRAM data on the return path, holding R for at
   // most one line.
-  assign dram_r_ready_o = !serve_active_q;
+  assign dram_r_ready_o = running_q && !serve_active_q;
 
   logic r_fire;
   logic r_last_fire;
