@@ -38,7 +38,7 @@ async def test_dr10_reset_mid_traffic(dut):
     init is done and then served from what DRAM kept."""
     env = await start(dut, seed=70, watchdog=40_000)
     env.track_model = False
-    rng = random.Random(70)
+    rng = random.Random(env.seed)
     lines = [shared_line(200 + index) for index in range(16)]
     io_lines = [[best_effort_line(64 * port + index) for index in range(16)] for port in range(4)]
     env.watch_lines(lines)
@@ -47,14 +47,14 @@ async def test_dr10_reset_mid_traffic(dut):
         tasks = await traffic(env, 70 + round_index, 100_000, lines, io_lines)
         await env.cycles(rng.randint(1500, 2500))
         await env.reset(cycles=rng.randint(2, 9), at_falling=bool(round_index))
-        for task in tasks:
-            await task
 
         # First cycle after reset: APB, a cluster read and an AXI read start at once
-        released = env.cycle
+        released = env.reset_cycle
         probe, axi_line = lines[round_index], io_lines[1][round_index]
         read = env.clusters[0].request(Req.READ_SHARED, probe)
         axi_read = cocotb.start_soon(env.ports[1].read(address_of(axi_line), LINE_BYTES))
+        if env.cycle != released:
+            env.fail("first accesses after reset were not issued in the first cycle")
         expect_equal(env, "ID after reset", await env.regs.read(ID), ID_VALUE)
         for region in standard_regions():
             await env.regs.program_region(region)
@@ -62,6 +62,8 @@ async def test_dr10_reset_mid_traffic(dut):
         if arvalid_after is None or arvalid_after > 3:
             env.fail("AXI read did not start right after reset")
 
+        for task in tasks:
+            await task
         await read.finished.wait()
         result = await axi_read
         waited = env.cycle - released

@@ -59,7 +59,7 @@ async def test_recipe_footprint(dut):
     their data."""
     env = await start(dut, seed=53, watchdog=FOOTPRINT * 24 + 40_000)
     env.track_model = False
-    rng = random.Random(53)
+    rng = random.Random(env.seed)
     lines = [shared_line(index) for index in range(FOOTPRINT)]
     asked = [set() for _ in range(4)]
     dirty = set()

@@ -80,6 +80,7 @@ class DramModel:
     def reset_state(self):
         self.reads = []
         self.current = None
+        self.stall_cycles = 0
         self.ar_since = None
         self.aw_since = None
         self.addresses = []
@@ -143,7 +144,8 @@ class DramModel:
                     self.finish_read(self.current, last)
                     self.current = None
             else:
-                self.current.stalled += 1
+                # the home holding RREADY low delays every read behind this one too
+                self.stall_cycles += 1
 
         if self.responses and self.pins.last.get("bvalid") and bready:
             write = self.responses.pop(0)
@@ -166,14 +168,19 @@ class DramModel:
         earliest = cycle + 2
         start = self.rng.randint(earliest, max(earliest, latest))
         resp = AxiResp.SLVERR if line in self.read_errors else AxiResp.OKAY
-        self.reads.append(Read(ident, line, self.ar_since, cycle, start, self.line(line), resp))
+        self.reads.append(Read(ident, line, self.ar_since, cycle, start, self.line(line), resp,
+                               stalled=-self.stall_cycles))
+
         self.reads_by_line[line] = self.reads_by_line.get(line, 0) + 1
 
     def finish_read(self, read, cycle):
+        read.stalled += self.stall_cycles
         latency = cycle - read.valid_since - read.stalled
         self.max_read_latency = max(self.max_read_latency, latency)
         if latency > self.read_limit:
-            self.fail(f"read of {read.line:#x} took {latency} cycles")
+            self.fail(f"read of {read.line:#x} took {latency} cycles: ARVALID from {read.valid_since}, "
+                      f"accepted {read.accepted}, due {read.start}, last beat {cycle}, {read.stalled} "
+                      f"cycles without RREADY")
         self.reads_done += 1
 
     def accept_beat(self, cycle, data, strobe, last):
@@ -233,6 +240,7 @@ class DramModel:
             if due:
                 self.current = min(due, key=lambda read: read.valid_since)
                 self.reads.remove(self.current)
+
         if self.current is not None:
             read = self.current
             pins.write("rvalid", 1)

@@ -18,6 +18,7 @@ from .registers import Registers
 
 CLOCK_NS = 16
 WATCH_LINES = 64
+SEED_STRIDE = 7919
 # Home credits go out from this many cycles after reset. The first cycles
 # after reset are covered by a test of their own.
 GRANT_DELAY = 4
@@ -81,7 +82,10 @@ class Env:
                  filter_entries=4096, slc_kib=128):
         self.dut = dut
         self.clock = dut.clk_i
-        self.seed = seed
+        # +seed_offset=N moves every seed of a test, to explore beyond the
+        # fixed seeds of the test list
+        self.seed_offset = int(cocotb.plusargs.get("seed_offset", 0))
+        self.seed = seed + SEED_STRIDE * self.seed_offset
         self.log = logging.getLogger("cocotb.env")
         self.rng = random.Random(seed)
         self.cycle = 0

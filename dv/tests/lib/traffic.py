@@ -7,6 +7,8 @@ from cocotb.triggers import ClockCycles
 
 from model.encodings import LINE_BYTES, Req, State, address_of, tagged_line
 
+from .env import SEED_STRIDE
+
 # Requests a cluster may send from each state, with weights. A store or a
 # drop is silent and sends nothing.
 CHOICES = {
@@ -30,7 +32,7 @@ class ClusterTraffic:
         self.agent = env.clusters[cluster]
         self.cluster = cluster
         self.lines = list(lines)
-        self.rng = random.Random(seed)
+        self.rng = random.Random(seed + SEED_STRIDE * env.seed_offset)
         self.workers = workers
         self.gap = gap
         self.choices = choices
@@ -87,10 +89,13 @@ class ClusterTraffic:
             agent.silent_evict(line)
             return
         if state == State.I:
+            resets = self.env.reset_count
             victim = agent.make_room(line, exclude=self.claimed)
             if victim is not None:
                 self.requests += 1
                 await victim.finished.wait()
+            if self.env.reset_count != resets:
+                return
         store = self.value(line) if choice in STORING else None
         self.requests += 1
         txn = agent.request(choice, line, store=store)
@@ -106,7 +111,7 @@ class IoTraffic:
         self.port = env.ports[port]
         self.index = port
         self.lines = list(lines)
-        self.rng = random.Random(seed)
+        self.rng = random.Random(seed + SEED_STRIDE * env.seed_offset)
         self.workers = workers
         self.write_share = write_share
         self.snoop = snoop
