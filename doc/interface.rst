@@ -952,7 +952,8 @@ snoop answers except where the table says so.
      - ``ErrNonData``
      - Unchanged
 
-A MakeUnique is issued only from I, SC or UC, never from SD or UD. The clean
+A MakeUnique is issued only from I or SC, never from a unique or dirty
+state. The clean
 operations are issued only from I or SC, and CleanInvalid and MakeInvalid
 only from I. A requester is "present" when its filter presence bit is set.
 A CleanUnique whose requester lost its copy (to another cluster's
