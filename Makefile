@@ -37,7 +37,7 @@ MODELS       := $(wildcard model/*.m)
 MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
 MODEL_LIMIT  := 300
 
-.PHONY: all lint lint-common elab elab-common elab-check-models test model tool-versions
+.PHONY: all lint lint-common elab elab-common elab-check-models test model tool-versions mutants
 all: lint elab test
 
 # Fail when a file list names a file that does not exist
@@ -100,6 +100,15 @@ elab-common: elab-check-models
 test:
 	$(PYTHON) dv/run_test.py --list $(TEST_LIST) --build-dir $(BUILD_DIR)/test \
 	  --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS)) \
+	  --sim-sv '$(SIM_SV_CMD)' --sim-cocotb '$(SIM_COCOTB_CMD)' \
+	  --random-init '$(SIM_RANDOM_INIT)'
+
+# Mutant check: every row of dv/mutants/table.tsv, or MUTANTS=id,id, each on
+# its own copy of the RTL under $(BUILD_DIR)/mutants (MUTANTS_COMMIT=rev copies
+# a commit instead of the work tree)
+mutants:
+	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) \
+	  $(if $(MUTANTS),--ids $(MUTANTS)) $(if $(MUTANTS_COMMIT),--commit $(MUTANTS_COMMIT)) \
 	  --sim-sv '$(SIM_SV_CMD)' --sim-cocotb '$(SIM_COCOTB_CMD)' \
 	  --random-init '$(SIM_RANDOM_INIT)'
 
