@@ -78,11 +78,14 @@ class Txn:
 class SnoopPlan:
     """How a cluster answers one snoop: after delay cycles, late on purpose
     (breaking the contract), with a write-back of the line sent first, or
-    keeping its state until it answers, as a stalled cluster does."""
+    keeping its state until it answers, as a stalled cluster does. With
+    exact set, the response and the first data beat go out at the delay
+    itself, so a delay of 21 puts the last beat on the contract's edge."""
     delay: int
     late: bool = False
     write_back_first: bool = False
     hold_state: bool = False
+    exact: bool = False
 
 
 @dataclass
@@ -340,6 +343,8 @@ class ClusterAgent:
                 plan = result
                 break
         deadline = cycle + SNOOP_CONTRACT - 1
+        if plan.exact:
+            deadline = cycle + SNOOP_CONTRACT
         if plan.late:
             snoop.late_on_purpose = True
             deadline = cycle + plan.delay + 8
@@ -377,7 +382,7 @@ class ClusterAgent:
             RspKind.SNOOP, snoop_id, earliest, deadline, state=answer.state,
             data=answer.data is not None, pass_dirty=answer.pass_dirty, snoop=snoop))
         if answer.data is not None:
-            start = max(cycle + 1, earliest + self.rng.randint(-1, 1))
+            start = earliest if plan.exact else max(cycle + 1, earliest + self.rng.randint(-1, 1))
             self.transfers.append(Transfer(DatKind.SNOOP, snoop_id, answer.data, start, deadline - 3,
                                            snoop=snoop))
 
@@ -705,17 +710,23 @@ class ClusterAgent:
         last = max(snoop.response_cycle, snoop.last_beat_cycle or 0)
         if last > snoop.cycle + SNOOP_CONTRACT and not snoop.late_on_purpose:
             self.fail(f"testbench answered snoop {snoop.snoop_id} of {snoop.line:#x} after "
-                      f"{last - snoop.cycle} cycles")
+                      f"{last - snoop.cycle} cycles (snoop {snoop.cycle}, response {snoop.response_cycle}, "
+                      f"last beat {snoop.last_beat_cycle})")
 
     def send_beat(self, cycle):
         pins = self.pins
         transfer = self.current_transfer
         if transfer is None:
             ready = [item for item in self.transfers if item.earliest <= cycle]
-            if not ready:
+            transfer = min(ready, key=lambda item: item.deadline) if ready else None
+            # Four beats hold the channel, so wait rather than push a more
+            # urgent transfer that is not ready yet past its deadline.
+            if transfer is not None and any(other.deadline < cycle + BEATS_PER_LINE for other in self.transfers
+                                            if other is not transfer and other.earliest > cycle):
+                transfer = None
+            if transfer is None:
                 pins.write("dat_valid", 0)
                 return
-            transfer = min(ready, key=lambda item: item.deadline)
             self.transfers.remove(transfer)
             self.current_transfer = transfer
         beat = transfer.next_beat
