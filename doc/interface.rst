@@ -300,7 +300,7 @@ Top-level ports of ``slh_pool_top``
 -----------------------------------
 
 ``slh_pool_top`` has ``clk_i``, ``rst_ni``, ``irq_o``, the DRAM master and
-the APB slave exactly as above. It has no cluster ports, and its ``io_*``
+the APB slave as above. It has no cluster ports, and its ``io_*``
 arrays have eight entries (``NumPoolIoPorts``), where AXI port ``p`` is
 requester ``p``. Its only size parameter is ``SlcKib``. The snoopable
 attribute is ignored in the pool build and every access behaves as a
@@ -1136,8 +1136,8 @@ The schedule has 32 slots of 8 cycles, so a frame is 256 cycles. Each slot
 of the active table names one requester, or 15 for idle. A value that names
 no requester of the build is treated as idle. At the first cycle of a slot,
 the slot owner is admitted if it is eligible. Otherwise the slot is
-reclaimed and a round-robin arbiter admits one eligible requester. Exactly
-one transaction is admitted per slot at most.
+reclaimed and a round-robin arbiter admits one eligible requester. At most
+one transaction is admitted per slot.
 
 A requester is eligible when its oldest pending request is complete (write
 data is in the port and the response room is reserved) and it has a free
