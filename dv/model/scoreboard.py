@@ -1,6 +1,6 @@
 """Per-address coherence order and the line-state invariants across the clusters."""
 
-from .encodings import DIRTY_STATES, UNIQUE_STATES, State, VALID_DATA_STATES
+from .encodings import DIRTY_STATES, UNIQUE_STATES, State, VALID_DATA_STATES, merge
 
 
 class CoherenceError(AssertionError):
@@ -10,9 +10,11 @@ class CoherenceError(AssertionError):
 class Scoreboard:
     """Keeps the write order of every line and checks what each observer reads.
 
-    Writes are appended in the order they become visible: a cluster store at
-    its cycle, an IO write when its response arrives (tests keep IO writes to
-    a line apart from other writers). Reads are checked against that order."""
+    A cluster store is appended at its cycle. An IO write is in flight from
+    its address to its response, and takes its place in the order the first
+    time a read shows its bytes, or at its response. That is exact as long as
+    no one gains a line without reading it (MakeUnique) while an IO write to
+    it is in flight, and at most one IO write per line is in flight."""
 
     def __init__(self, initial):
         self.initial = initial
@@ -23,6 +25,7 @@ class Scoreboard:
         self.errors = []
         self.reads = 0
         self.writes = 0
+        self.pending = {}
 
     def versions(self, line):
         if line not in self.history:
@@ -39,6 +42,7 @@ class Scoreboard:
         self.writers = {line: [None] for line in image}
         self.last_read.clear()
         self.last_write.clear()
+        self.pending.clear()
 
     def fail(self, message):
         self.errors.append(message)
@@ -50,6 +54,28 @@ class Scoreboard:
         self.writers[line].append(observer)
         self.last_write[(observer, line)] = len(versions) - 1
         self.writes += 1
+
+    def io_write_begin(self, observer, line, data, strobe):
+        if line in self.pending:
+            self.fail(f"two IO writes of line {line:#x} in flight")
+        self.pending[line] = (observer, bytes(data), strobe)
+
+    def io_write_end(self, line):
+        if line in self.pending:
+            self.commit(line)
+
+    def commit(self, line):
+        observer, data, strobe = self.pending.pop(line)
+        self.write(observer, line, merge(self.current(line), data, strobe))
+
+    def settle(self, line, offset, data):
+        """Place an in-flight IO write when a read shows its bytes."""
+        if line not in self.pending:
+            return
+        _, written, strobe = self.pending[line]
+        merged = merge(self.current(line), written, strobe)
+        if merged[offset:offset + len(data)] == data and self.current(line)[offset:offset + len(data)] != data:
+            self.commit(line)
 
     def version_of(self, line, data):
         versions = self.versions(line)
@@ -64,6 +90,7 @@ class Scoreboard:
         that the testbench has seen."""
         self.reads += 1
         data = bytes(data)
+        self.settle(line, 0, data)
         versions = self.versions(line)
         index = self.version_of(line, data)
         if index is None:
@@ -81,9 +108,13 @@ class Scoreboard:
         self.last_read[(observer, line)] = index
         return index
 
-    def read_part(self, observer, line, offset, data, latest=True):
-        """A read of some bytes of a line, as AXI masters do."""
+    def read_part(self, observer, line, offset, data, latest=True, since=None):
+        """A read of some bytes of a line, as AXI masters do. With since set,
+        any version from that index on may be returned, because writes may
+        have landed between the read's serialization and its data."""
         self.reads += 1
+        data = bytes(data)
+        self.settle(line, offset, data)
         versions = self.versions(line)
         matches = [index for index, value in enumerate(versions) if value[offset:offset + len(data)] == data]
         if not matches:
@@ -93,7 +124,11 @@ class Scoreboard:
         previous = self.last_read.get((observer, line), 0)
         if index < previous:
             self.fail(f"CoRR: {observer} read version {index} of line {line:#x} after version {previous}")
-        if latest and index != len(versions) - 1:
+        if since is not None:
+            if index < since:
+                self.fail(f"stale read by {observer} of line {line:#x}: version {index}, older than "
+                          f"version {since} that was newest when the read started")
+        elif latest and index != len(versions) - 1:
             self.fail(f"stale read by {observer} of line {line:#x}: version {index} of {len(versions) - 1}")
         self.last_read[(observer, line)] = index
         return index

@@ -56,24 +56,27 @@ class IoPort:
 
     async def read(self, address, length, snoop=True, arid=None, check=True):
         start = self.env.cycle
+        since = self.env.version_index(address)
         cache, user = (0b0011, 1) if snoop else (0b0011, 0)
         result = await self.master.read(address, length, arid=arid, cache=cache, user=user)
         if result is None:
             return None
         self.latencies.append(self.env.cycle - start)
         if check and result.resp == 0:
-            self.env.io_read_data(self.name, address, result.data)
+            self.env.io_read_data(self.name, address, result.data, since)
         return result
 
     async def write(self, address, data, snoop=True, awid=None, check=True):
         start = self.env.cycle
         cache, user = (0b0011, 1) if snoop else (0b0011, 0)
+        if check:
+            self.env.io_write_begin(self.name, address, data)
         result = await self.master.write(address, data, awid=awid, cache=cache, user=user)
         if result is None:
             return None
         self.latencies.append(self.env.cycle - start)
-        if check and result.resp == 0:
-            self.env.io_write_done(self.name, address, data)
+        if check:
+            self.env.io_write_end(address, result.resp == 0)
         return result
 
 
@@ -258,20 +261,35 @@ class Env:
         if line not in self.unchecked:
             self.scoreboard.read(f"cluster{cluster}", line, data)
 
-    def io_read_data(self, observer, address, data):
+    def version_index(self, address):
+        return len(self.scoreboard.versions(line_of(address))) - 1
+
+    def io_read_data(self, observer, address, data, since=None):
         line, offset = line_of(address), address % LINE_BYTES
         if line in self.unchecked or offset + len(data) > LINE_BYTES:
             return
-        self.scoreboard.read_part(observer, line, offset, data)
+        self.scoreboard.read_part(observer, line, offset, data, since=since)
 
-    def io_write_done(self, observer, address, data):
+    def io_write_begin(self, observer, address, data):
         line, offset = line_of(address), address % LINE_BYTES
         if offset + len(data) > LINE_BYTES:
             return
         new = bytearray(LINE_BYTES)
         new[offset:offset + len(data)] = data
-        strobe = ((1 << len(data)) - 1) << offset
-        self.scoreboard.write(observer, line, merge(self.scoreboard.current(line), bytes(new), strobe))
+        self.scoreboard.io_write_begin(observer, line, bytes(new), ((1 << len(data)) - 1) << offset)
+
+    def io_write_end(self, address, okay):
+        """A write answered OKAY has landed by its response, one refused
+        never lands."""
+        line = line_of(address)
+        if okay:
+            self.scoreboard.io_write_end(line)
+        else:
+            self.scoreboard.pending.pop(line, None)
+
+    def io_write_done(self, observer, address, data):
+        self.io_write_begin(observer, address, data)
+        self.io_write_end(address, True)
 
     def note(self, message):
         if self.trace:

@@ -96,6 +96,9 @@ class ClusterTraffic:
                 await victim.finished.wait()
             if self.env.reset_count != resets:
                 return
+        if choice == Req.MAKE_UNIQUE and line in self.env.scoreboard.pending:
+            # a line gained without a read would hide where the IO write landed
+            choice = Req.READ_UNIQUE
         store = self.value(line) if choice in STORING else None
         self.requests += 1
         txn = agent.request(choice, line, store=store)
@@ -106,7 +109,8 @@ class IoTraffic:
     """One AXI port writing and reading its own lines, with several bursts in
     flight on different lines."""
 
-    def __init__(self, env, port, lines, seed, workers=4, write_share=0.5, snoop=False, partial=False):
+    def __init__(self, env, port, lines, seed, workers=4, write_share=0.5, snoop=False, partial=False,
+                 shared=False):
         self.env = env
         self.port = env.ports[port]
         self.index = port
@@ -116,6 +120,7 @@ class IoTraffic:
         self.write_share = write_share
         self.snoop = snoop
         self.partial = partial
+        self.shared = shared
         self.sequence = 0
         self.busy = set()
         self.stopped = False
@@ -135,12 +140,16 @@ class IoTraffic:
                 await ClockCycles(env.clock, 1)
                 continue
             line = self.rng.choice(free)
+            write = self.rng.random() < self.write_share
+            if write and self.shared and not self.may_write(line):
+                await ClockCycles(env.clock, 1)
+                continue
             self.busy.add(line)
             offset, length = 0, LINE_BYTES
             if self.partial and self.rng.random() < 0.5:
                 offset = self.rng.randrange(0, LINE_BYTES)
                 length = self.rng.randint(1, LINE_BYTES - offset)
-            if self.rng.random() < self.write_share:
+            if write:
                 self.sequence += 1
                 data = tagged_line(0x40 + self.index, self.sequence, line)[offset:offset + length]
                 result = await self.port.write(address_of(line) + offset, data, snoop=self.snoop)
@@ -152,3 +161,14 @@ class IoTraffic:
                 env.fail(f"{self.port.name} access to {line:#x} answered {int(result.resp)}")
             self.busy.discard(line)
             self.done += 1
+
+    def may_write(self, line):
+        """On lines the clusters share, one IO write at a time, and none while
+        a MakeUnique of the line is in flight."""
+        if line in self.env.scoreboard.pending:
+            return False
+        for agent in self.env.clusters:
+            txn = agent.busy.get(line)
+            if txn is not None and txn.opcode == Req.MAKE_UNIQUE:
+                return False
+        return True
