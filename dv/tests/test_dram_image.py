@@ -1,7 +1,5 @@
 """DRAM image after random traffic at the layout size."""
 
-import random
-
 import cocotb
 
 from lib.registers import BUILD

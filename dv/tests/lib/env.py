@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiMaster
 
-from model.encodings import LINE_BYTES, NUM_CLUSTERS, NUM_IO_PORTS, Req, Snp, initial_line, line_of, merge
+from model.encodings import LINE_BYTES, NUM_CLUSTERS, NUM_IO_PORTS, Req, Snp, initial_line, line_of
 from model.home_model import HomeModel
 from model.scoreboard import Scoreboard, check_line_states
 
