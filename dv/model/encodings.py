@@ -69,6 +69,8 @@ class Req(IntEnum):
 DATA_REQUESTS = (Req.READ_SHARED, Req.READ_UNIQUE)
 # Classes acknowledged with CompAck
 COMPACK_REQUESTS = (Req.READ_SHARED, Req.READ_UNIQUE, Req.CLEAN_UNIQUE, Req.MAKE_UNIQUE)
+# Cache maintenance, answered with one dataless response
+CLEAN_REQUESTS = (Req.CLEAN_SHARED, Req.CLEAN_INVALID, Req.MAKE_INVALID, Req.CLEAN_OUTER, Req.CLEAN_PHYSICAL)
 # Classes that carry a line of write data
 WRITE_REQUESTS = (Req.WRITE_BACK_FULL, Req.WRITE_CLEAN_FULL)
 

@@ -53,6 +53,7 @@ class Outcome:
     superseded: bool = False
     lost_copy: bool = False
     timed_out: set = field(default_factory=set)
+    persisted: bool = False
     kept: set = field(default_factory=set)
     dram_read: bool = False
     region: int = None
@@ -355,6 +356,11 @@ class HomeModel:
             Req.WRITE_BACK_FULL: self.write_back,
             Req.WRITE_CLEAN_FULL: self.write_clean,
             Req.EVICT: self.evict,
+            Req.CLEAN_SHARED: self.clean_shared,
+            Req.CLEAN_OUTER: self.clean_shared,
+            Req.CLEAN_PHYSICAL: self.clean_physical,
+            Req.CLEAN_INVALID: self.clean_invalid,
+            Req.MAKE_INVALID: self.make_invalid,
         }.get(opcode)
         if handler is None:
             raise NotImplementedError(f"{opcode.name} is not in this release")
@@ -516,6 +522,53 @@ class HomeModel:
     def evict(self, cluster, line, region, outcome):
         if region.shareable:
             self.release_presence(cluster, line)
+
+    def clean_shared(self, cluster, line, region, outcome):
+        """Clean to the PoC or to the outer cache: the owner, if another
+        cluster, gives up its line and any dirty data goes to the SLC."""
+        if not region.shareable:
+            return
+        entry = self.filter.entry(line)
+        if entry is None:
+            return
+        owner = entry.owner
+        if owner is not None and owner != cluster:
+            answer = self.round_snoop(owner, line, Snp.CLEAN_INVALID, outcome)
+            if answer.data is not None and answer.pass_dirty:
+                self.write_poc(line, answer.data, region)
+            entry.presence.discard(owner)
+        entry.owner = None
+        if not entry.presence:
+            self.filter.remove(line)
+
+    def clean_physical(self, cluster, line, region, outcome):
+        """As clean_shared, then the SLC line goes to DRAM, once."""
+        self.clean_shared(cluster, line, region, outcome)
+        entry = self.slc.lookup(line)
+        if entry is not None and entry[2]:
+            self.dram[line] = entry[1]
+            entry[2] = False
+            outcome.persisted = True
+
+    def invalidate_line(self, cluster, line, region, outcome, keep_dirty):
+        if not region.shareable:
+            return
+        entry = self.filter.entry(line)
+        if entry is None:
+            return
+        for other in sorted(entry.presence - {cluster}):
+            answer = self.round_snoop(other, line, Snp.CLEAN_INVALID, outcome)
+            if keep_dirty and answer.data is not None and answer.pass_dirty:
+                self.write_poc(line, answer.data, region)
+        self.filter.remove(line)
+
+    def clean_invalid(self, cluster, line, region, outcome):
+        self.invalidate_line(cluster, line, region, outcome, keep_dirty=True)
+
+    def make_invalid(self, cluster, line, region, outcome):
+        """Dirty data returned to MakeInvalid is dropped, so the line goes
+        back to what the SLC or DRAM holds."""
+        self.invalidate_line(cluster, line, region, outcome, keep_dirty=False)
 
     # IO-coherent and non-coherent accesses, one line piece at a time
 

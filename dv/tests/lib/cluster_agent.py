@@ -7,7 +7,7 @@ from cocotb.triggers import Event
 
 from model.cluster_cache import ClusterCache, SnoopAnswer
 from model.encodings import (
-    BEATS_PER_LINE, COMPACK_REQUESTS, DATA_REQUESTS, TXN_ID_COUNT,
+    BEATS_PER_LINE, CLEAN_REQUESTS, COMPACK_REQUESTS, DATA_REQUESTS, TXN_ID_COUNT,
     WRITE_REQUESTS, DatKind, Err, Req, RspKind, Snp, State,
 )
 
@@ -443,7 +443,7 @@ class ClusterAgent:
             elif held != State.I:
                 self.cache.set_state(line, state)
             self.writes_pending.pop(line, None)
-        elif txn.opcode in (Req.WRITE_BACK_FULL, Req.EVICT):
+        elif txn.opcode in (Req.WRITE_BACK_FULL, Req.EVICT) or txn.opcode in CLEAN_REQUESTS:
             if state != State.I:
                 self.fail(f"{txn.opcode.name} of {line:#x} answered with state {state.name}")
             self.writes_pending.pop(line, None)

@@ -75,6 +75,7 @@ class DramModel:
         self.reads_done = 0
         self.writes_done = 0
         self.write_log = []
+        self.response_log = []
         self.reset_state()
 
     def reset_state(self):
@@ -149,6 +150,7 @@ class DramModel:
 
         if self.responses and self.pins.last.get("bvalid") and bready:
             write = self.responses.pop(0)
+            self.response_log.append((last, write.line))
             latency = last - write.valid_since
             self.max_write_latency = max(self.max_write_latency, latency)
             if latency > self.write_limit:
