@@ -194,8 +194,7 @@ are part of the interface specification.
        MakeInvalid only from I. The owner, if it is not the requester, is
        sent SnpCleanInvalid, and every invalidated cluster loses its
        presence bit.
-     - ``test_rv2_clean_presence``, not built yet (the clean operations
-       come in the second release)
+     - ``test_rv2_clean_presence``
    * - RV-3
      - MakeUnique discarded the dirty data returned by its snoops. Bytes
        that the requester did not overwrite went back to an older value.
@@ -209,7 +208,8 @@ are part of the interface specification.
      - medium
      - The line is released when it is in the write queue, but the
        requester's response waits for the DRAM write response.
-     - ``test_rv4_persist_pending_write``, not built yet
+     - ``test_rv4_persist_pending_write``, a known issue until the DRAM
+       write of clean to physical storage is built
    * - RV-5
      - In a round with several targets, one cluster was late while another
        had returned dirty data in time. The round ended with an error and

@@ -969,8 +969,9 @@ source is known. CleanShared and clean to outer cache complete when the SLC
 write is done. Clean to physical storage also writes the SLC line to DRAM
 and marks it clean, and its response waits for the DRAM write response.
 When the line is dirty in a cluster and in the SLC, the cluster data is
-merged into the SLC first and exactly one DRAM write follows. The clean
-operations are specified here but are built in the second release.
+merged into the SLC first and exactly one DRAM write follows. In this release
+clean to physical storage does not yet write the line to DRAM, and that
+part comes with the maintenance engine.
 
 Private regions
 ~~~~~~~~~~~~~~~
