@@ -203,6 +203,6 @@ Units and files
      - ``slh_regs.h``
      - Register header for software
 
-The maintenance engine, the monitors, the logs and the clean operations come
-in the second release, together with reclamation and table swap tests. The
-pool build comes in the third.
+The maintenance engine, the monitors, the logs and the DRAM write of clean
+to physical storage come in the second release. The pool build comes in the
+third.
