@@ -449,9 +449,32 @@ module tb_hn
 
   `TB_CHECK(dram_w_last, dram_wvalid |-> dram_wlast == (dram_w_beat == 2'd3))
 
+  // AXI ports: stable responses, and at most 16 transactions from the
+  // address handshake to the B handshake or the last R beat
+  localparam int unsigned MaxOutstanding = 16;
+
   for (genvar p = 0; p < NumHnIoPorts; p++) begin : gen_io_checks
+    int unsigned outstanding;
+    int unsigned started;
+    int unsigned ended;
+
+    assign started = 32'(io_aw_valid[p] && io_aw_ready[p]) + 32'(io_ar_valid[p] && io_ar_ready[p]);
+    assign ended = 32'(io_b_valid[p] && io_b_ready[p]) +
+        32'(io_r_valid[p] && io_r_ready[p] && io_r[p].last);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        outstanding <= 0;
+      end else begin
+        outstanding <= outstanding + started - ended;
+      end
+    end
+
     `TB_CHECK(b_stable, io_b_valid[p] && !io_b_ready[p] |=> io_b_valid[p] && $stable(io_b[p]))
     `TB_CHECK(r_stable, io_r_valid[p] && !io_r_ready[p] |=> io_r_valid[p] && $stable(io_r[p]))
+    `TB_CHECK(outstanding_limit, outstanding + started <= MaxOutstanding + ended)
+    `TB_CHECK(full_port_holds_aw, outstanding == MaxOutstanding |-> !io_aw_ready[p])
+    `TB_CHECK(full_port_holds_ar, outstanding == MaxOutstanding |-> !io_ar_ready[p])
   end
 
   // Read data beats of one line come in order and carry one tag and state

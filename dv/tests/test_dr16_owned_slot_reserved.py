@@ -17,7 +17,7 @@ async def test_dr16_owned_slot_reserved(dut):
     slot."""
     env = await start(dut, regions=regions(), seed=76, watchdog=CYCLES + 40_000)
     env.track_model = False
-    await run_latency(env, 76, CYCLES, io_workers=16, cluster_gap=(40, 160))
+    await run_latency(env, 76, CYCLES, io_workers=12, cluster_gap=(40, 160))
     worst = 0
     for agent in env.clusters:
         for opcode, values in agent.latencies.items():

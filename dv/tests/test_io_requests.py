@@ -113,3 +113,4 @@ async def test_io_narrow_bursts(dut):
                      int(responses[0]))
     env.check_copies_against_model([line])
     await final_image(env)
+
