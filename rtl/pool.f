@@ -23,6 +23,12 @@ rtl/core/slh_lookup.sv
 rtl/core/slh_tracker_chain.sv
 rtl/core/slh_tracker_decide.sv
 rtl/core/slh_tracker_reply.sv
+rtl/core/slh_tracker_entry_data.sv
+rtl/core/slh_tracker_entry_sources.sv
+rtl/core/slh_tracker_entry_back_inval.sv
+rtl/core/slh_tracker_entry_outcome.sv
+rtl/core/slh_tracker_entry_requests.sv
+rtl/core/slh_tracker_entry_response.sv
 rtl/core/slh_tracker_entry.sv
 rtl/core/slh_tracker.sv
 rtl/core/slh_slc_data.sv

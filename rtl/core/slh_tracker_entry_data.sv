@@ -1,0 +1,141 @@
+// Line buffers of one tracker entry
+//
+// The own buffer collects the line from snoop data, the SLC and DRAM, where a
+// snoop beat wins over the other two on every beat. The other buffer holds
+// either the port's write line or the back-invalidation data, never both.
+`include "slh_assert.svh"
+
+module slh_tracker_entry_data
+  import slh_pkg::*;
+  import slh_tracker_pkg::*;
+#(
+    parameter int unsigned Index = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic adm_valid_i,
+
+    // Port write line, the cycle after the buffer read
+    input logic       capture_i,
+    input logic       write_back_i,
+    input line_t      buf_data_i,
+    input line_strb_t buf_strb_i,
+
+    // Snoop data of every cluster
+    input logic      [NumClusters-1:0] snp_data_valid_i,
+    input snp_data_t [NumClusters-1:0] snp_data_i,
+
+    // SLC read data and DRAM beats for this entry
+    input logic        slc_valid_i,
+    input line_t       slc_data_i,
+    input logic        dram_valid_i,
+    input beat_index_t dram_beat_i,
+    input beat_t       dram_data_i,
+    input logic        dram_ok_i,
+
+    input logic merge_i,
+
+    output line_t                         data_o,
+    output line_t                         alt_o,
+    output line_strb_t                    wmask_o,
+    output line_t                         write_data_o,
+    output logic                          base_full_o,
+    output logic       [BeatsPerLine-1:0] snoop_beat_o,
+    output logic       [BeatsPerLine-1:0] bi_beat_o
+);
+
+  localparam entry_t ThisEntry = entry_t'(Index);
+
+  line_t                         data_q;
+  line_t                         alt_q;
+  line_strb_t                    wmask_q;
+  logic       [BeatsPerLine-1:0] snoop_beats_q;
+  logic       [BeatsPerLine-1:0] base_beats_q;
+
+  logic       [BeatsPerLine-1:0] snoop_beat_now;
+  logic       [BeatsPerLine-1:0] bi_beat_now;
+  line_t                         snoop_line_now;
+  line_t                         bi_line_now;
+
+  // Snoop beats for this entry, at most one cluster per round
+  always_comb begin
+    snoop_beat_now = '0;
+    bi_beat_now = '0;
+    snoop_line_now = '0;
+    bi_line_now = '0;
+    for (int c = 0; c < NumClusters; c++) begin
+      if (snp_data_valid_i[c] && (snp_data_i[c].entry == ThisEntry)) begin
+        if (snp_data_i[c].back_inval) begin
+          bi_beat_now[snp_data_i[c].beat] = 1'b1;
+          bi_line_now[BeatWidth*snp_data_i[c].beat+:BeatWidth] = snp_data_i[c].data;
+        end else begin
+          snoop_beat_now[snp_data_i[c].beat] = 1'b1;
+          snoop_line_now[BeatWidth*snp_data_i[c].beat+:BeatWidth] = snp_data_i[c].data;
+        end
+      end
+    end
+  end
+
+  // Line buffers
+  always_ff @(posedge clk_i) begin
+    if (capture_i) begin
+      alt_q <= buf_data_i;
+    end else if (bi_beat_now != '0) begin
+      alt_q <= (alt_q & ~beat_mask(bi_beat_now)) | (bi_line_now & beat_mask(bi_beat_now));
+    end
+
+    if (snoop_beat_now != '0) begin
+      data_q <= (data_q & ~beat_mask(snoop_beat_now)) |
+          (snoop_line_now & beat_mask(snoop_beat_now));
+    end else if (slc_valid_i) begin
+      data_q <= (data_q & beat_mask(snoop_beats_q)) | (slc_data_i & ~beat_mask(snoop_beats_q));
+    end else if (dram_valid_i && !snoop_beats_q[dram_beat_i]) begin
+      data_q[BeatWidth*dram_beat_i+:BeatWidth] <= dram_data_i;
+    end
+  end
+
+  // Which bytes and beats are known
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wmask_q <= '0;
+      snoop_beats_q <= '0;
+      base_beats_q <= '0;
+    end else begin
+      if (adm_valid_i) begin
+        wmask_q <= '0;
+        snoop_beats_q <= '0;
+        base_beats_q <= '0;
+      end
+      if (capture_i) begin
+        wmask_q <= write_back_i ? '1 : buf_strb_i;
+      end
+      if (!adm_valid_i) begin
+        snoop_beats_q <= snoop_beats_q | snoop_beat_now;
+      end
+      if (slc_valid_i) begin
+        base_beats_q <= '1;
+      end
+      if (dram_valid_i && dram_ok_i) begin
+        base_beats_q[dram_beat_i] <= 1'b1;
+      end
+    end
+  end
+
+  // Write line: the port's strobed bytes over the own buffer
+  assign write_data_o = merge_i ? ((alt_q & byte_mask(
+      wmask_q
+  )) | (data_q & ~byte_mask(
+      wmask_q
+  ))) : data_q;
+
+  assign data_o = data_q;
+  assign alt_o = alt_q;
+  assign wmask_o = wmask_q;
+  assign base_full_o = base_beats_q == '1;
+  assign snoop_beat_o = snoop_beat_now;
+  assign bi_beat_o = bi_beat_now;
+
+  `SLH_ASSERT(OneSnoopBeatPerCycle, $onehot0(snoop_beat_now) && $onehot0(bi_beat_now))
+
+endmodule
