@@ -626,8 +626,15 @@ Reset and initialization
 there is no partial reset. It is also the reset of every interface. The
 clusters, the AXI masters and the DRAM controller must be reset with it,
 because a burst or a credit that survives on one side only would be taken as
-part of the next one. Assertion is asynchronous and release is synchronized
-inside the block.
+part of the next one. Assertion may be asynchronous. Release must be
+synchronous to ``clk_i``, as AXI requires of its interface reset, because a
+peer may act in the first cycle after it.
+
+The register block and the credit logic of the cluster ports leave reset in
+that first cycle, so an APB access or a credit pulse from a cluster there
+counts. The rest of the block leaves reset two cycles later through a
+two-stage synchronizer. Nothing is lost by the delay, because no port offers
+a credit or a ready before the initialization walk below is done.
 
 A reset discards every transaction in flight, the SLC contents (dirty lines
 included), the snoop filter, all credits and the schedule, region and
