@@ -360,6 +360,16 @@ module slh_tracker
   assign mem_wr_o = mem_wr[mem_arb_index];
   assign mem_wr_grant = mem_wr_ready_i ? mem_arb_grant : '0;
 
+  // DRAM write responses that an entry waits for
+  entry_mask_t persist_done;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      persist_done[e] = mem_wr_done_valid_i && mem_wr_done_i.notify &&
+          (mem_wr_done_i.entry == entry_t'(e));
+    end
+  end
+
   // Entries
   for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
     slh_tracker_entry #(
@@ -420,6 +430,7 @@ module slh_tracker
         .mem_wr_req_o       (mem_wr_req[e]),
         .mem_wr_o           (mem_wr[e]),
         .mem_wr_grant_i     (mem_wr_grant[e]),
+        .persist_done_i     (persist_done[e]),
         .rsp_req_o          (rsp_req[e]),
         .rsp_o              (rsp[e]),
         .rsp_grant_i        (rsp_grant[e]),
@@ -494,11 +505,11 @@ module slh_tracker
   assign back_inval_o = round_valid_o && round_o.back_inval;
   assign compack_miss_o = compack_miss != '0;
 
-  // Write responses matter only to clean to physical storage, which waits for
-  // its DRAM write and is not executed by this tracker release.
+  // Write responses matter only to clean to physical storage, whose response
+  // waits for its DRAM copy
   logic unused_wr_done;
 
-  assign unused_wr_done = ^{mem_wr_done_valid_i, mem_wr_done_i, FilterEntries};
+  assign unused_wr_done = ^{mem_wr_done_i.line, mem_wr_done_i.err, FilterEntries};
 
   // Checks
   `SLH_ASSERT(AllocFree, alloc_valid_i |-> !busy[alloc_entry_i])

@@ -3,6 +3,8 @@
 // Once the snoop round, the SLC read and the DRAM read (when it still matters)
 // have answered, this table decides what the entry writes, which SLC way it
 // drops, whether the filter must be rewritten, and what the requester gets.
+// Clean to physical storage also copies the line to DRAM, because the lookup
+// has already marked its SLC way clean.
 module slh_tracker_decide
   import slh_pkg::*;
   import slh_core_pkg::*;
@@ -26,6 +28,7 @@ module slh_tracker_decide
     output logic          merge_o,
     output logic          drop_o,
     output logic          rewrite_o,
+    output logic          persist_o,
     output logic          data_o,
     output resp_err_e     err_o,
     output cache_state_e  state_o,
@@ -52,6 +55,7 @@ module slh_tracker_decide
     merge_o = 1'b0;
     drop_o = 1'b0;
     rewrite_o = 1'b0;
+    persist_o = 1'b0;
     data_o = 1'b0;
     err_o = ErrOkay;
     state_o = result_i.grant_valid ? result_i.grant_state : StateI;
@@ -66,7 +70,9 @@ module slh_tracker_decide
         write_o = 1'b1;
         drop_o  = slc_target;
       end else begin
-        drop_o = result_i.slc_fill;
+        drop_o  = result_i.slc_fill;
+        // The SLC line read for a clean to physical storage still goes out
+        write_o = (op_i == OpCleanPhysical) && result_i.slc_dirty;
       end
     end else if (is_read(op_i, result_i.requester_lost)) begin
       if (dram_failed) begin
@@ -103,6 +109,12 @@ module slh_tracker_decide
       drop_o = superseded_i && result_i.slc_fill;
     end else if (op_i == OpEvict) begin
       state_o = StateI;
+    end else if (op_i == OpCleanPhysical) begin
+      // Cluster data is merged into the SLC first, then exactly one DRAM write
+      // carries the newest line, the snoop data or else the SLC line
+      write_o = dirty_snoop && result_i.slc_hit;
+      write_slc_o = 1'b1;
+      persist_o = dirty_snoop || result_i.slc_dirty;
     end else begin
       // CleanUnique, MakeUnique and the clean operations
       if (dirty_snoop && result_i.snoop_dirty_to_slc) begin
@@ -139,7 +151,6 @@ module slh_tracker_decide
     result_i.back_inval_valid,
     result_i.back_inval_line,
     result_i.back_inval_targets,
-    result_i.slc_dirty,
     result_i.slc_way,
     result_i.slc_pin,
     result_i.slc_victim_valid,

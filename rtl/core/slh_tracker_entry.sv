@@ -89,6 +89,7 @@ module slh_tracker_entry
     output logic           mem_wr_req_o,
     output mem_write_t     mem_wr_o,
     input  logic           mem_wr_grant_i,
+    input  logic           persist_done_i,
 
     // Responses to the requester port
     output logic      rsp_req_o,
@@ -178,12 +179,14 @@ module slh_tracker_entry
   logic                             want_own_slc;
   logic                             want_bi_mem;
   logic                             want_own_mem;
+  logic                             want_persist_mem;
   logic                             pick_access;
   logic                             bi_lookup_taken;
   logic                             bi_write_taken;
   logic                             rewrite_taken;
   logic                             drop_taken;
   logic                             own_write_taken;
+  logic                             persist_taken;
 
   // Decision and follow-up work
   logic                             resolved;
@@ -191,6 +194,8 @@ module slh_tracker_entry
   logic                             write_slc;
   line_strb_t                       write_strb;
   logic                             write_merge;
+  logic                             persist_need;
+  logic                             persist_wait;
   logic                             drop_need;
   logic                             rewrite_need;
   cluster_mask_t                    rewrite_presence;
@@ -244,12 +249,14 @@ module slh_tracker_entry
   logic finish_line;
   logic retire;
 
-  assign line_work = !resolved || !responded || compack_need || write_need || drop_need ||
-      rewrite_need || !round_settled || !read_settled ||
+  // A clean to physical storage hands the line on once its copy is in the
+  // write queue, and only its response waits for the DRAM write response
+  assign line_work = !resolved || (!responded && !persist_wait) || compack_need || write_need ||
+      persist_need || drop_need || rewrite_need || !round_settled || !read_settled ||
       (lookup_busy_q && (lookup_kind_q != LookupSlcDirty));
   assign finish_line = own_claim_q && (phase_q == PhaseRun) && !line_work;
   assign retire = (phase_q == PhaseRun) && !own_claim_q && !line_work && !bi_claim &&
-      !sv_claim && !dram_busy && !lookup_busy_q;
+      !sv_claim && !dram_busy && !lookup_busy_q && !persist_wait;
 
   // What the entry wants from the shared ports
   logic access_ready;
@@ -261,6 +268,7 @@ module slh_tracker_entry
   assign want_own_slc = (phase_q == PhaseRun) && write_need && write_slc && !sv_claim;
   assign want_bi_mem = (phase_q == PhaseRun) && bi_write_need_q && !bi_write_slc_q;
   assign want_own_mem = (phase_q == PhaseRun) && write_need && !write_slc;
+  assign want_persist_mem = (phase_q == PhaseRun) && persist_need && !write_need;
 
   // Requests to the lookup, SLC data and memory write ports
   slh_tracker_entry_requests #(
@@ -282,6 +290,7 @@ module slh_tracker_entry
       .own_slc_i            (want_own_slc),
       .bi_mem_i             (want_bi_mem),
       .own_mem_i            (want_own_mem),
+      .persist_mem_i        (want_persist_mem),
       .requester_i          (requester_q),
       .op_i                 (op_q),
       .line_i               (line_q),
@@ -314,7 +323,8 @@ module slh_tracker_entry
       .rewrite_taken_o      (rewrite_taken),
       .drop_taken_o         (drop_taken),
       .bi_write_taken_o     (bi_write_taken),
-      .own_write_taken_o    (own_write_taken)
+      .own_write_taken_o    (own_write_taken),
+      .persist_taken_o      (persist_taken)
   );
 
   // Outcome, once every source has answered
@@ -336,6 +346,8 @@ module slh_tracker_entry
       .base_whole_i         (base_whole),
       .dram_err_i           (dram_err),
       .write_taken_i        (own_write_taken),
+      .persist_taken_i      (persist_taken),
+      .persist_done_i       (persist_done_i),
       .rewrite_taken_i      (rewrite_taken),
       .drop_taken_i         (drop_taken),
       .rewrite_retry_i      (rsp_retry && (lookup_kind_q == LookupFilterRewrite)),
@@ -345,6 +357,8 @@ module slh_tracker_entry
       .write_slc_o          (write_slc),
       .write_strb_o         (write_strb),
       .write_merge_o        (write_merge),
+      .persist_need_o       (persist_need),
+      .persist_wait_o       (persist_wait),
       .drop_need_o          (drop_need),
       .rewrite_need_o       (rewrite_need),
       .rewrite_presence_o   (rewrite_presence),
@@ -355,6 +369,11 @@ module slh_tracker_entry
       .state_o              (decide_state),
       .err_o                (decide_err)
   );
+
+  // Response once the outcome is known and any DRAM copy is answered
+  logic response_ready;
+
+  assign response_ready = (phase_q == PhaseRun) && resolved && !persist_need && !persist_wait;
 
   // DRAM read, straight from the lookup answer
   assign mem_rd_valid_o = rsp_access && lookup_rsp_i.dram_read;
@@ -372,7 +391,7 @@ module slh_tracker_entry
       .with_data_i      (decide_data),
       .state_i          (decide_state),
       .err_i            (decide_err),
-      .ready_i          ((phase_q == PhaseRun) && resolved),
+      .ready_i          (response_ready),
       .txn_id_i         (txn_id_q),
       .data_i           (data),
       .rsp_req_o        (rsp_req_o),
@@ -507,6 +526,12 @@ module slh_tracker_entry
   );
 
   // Own snoop round, SLC reads and DRAM read
+  logic read_slc;
+
+  assign read_slc = lookup_rsp_i.slc_hit && reads_slc(
+      op_q, lookup_rsp_i.requester_lost, lookup_rsp_i.slc_dirty
+  );
+
   slh_tracker_entry_sources #(
       .Index(Index)
   ) u_sources (
@@ -518,7 +543,7 @@ module slh_tracker_entry
       .round_open_i       (lookup_rsp_i.snoop_valid && (lookup_rsp_i.snoop_targets != '0)),
       .victim_open_i      (lookup_rsp_i.slc_victim_valid && lookup_rsp_i.slc_victim_dirty),
       .victim_line_i      (lookup_rsp_i.slc_victim_line),
-      .slc_read_open_i    (lookup_rsp_i.slc_hit && is_read(op_q, lookup_rsp_i.requester_lost)),
+      .slc_read_open_i    (read_slc),
       .dram_open_i        (lookup_rsp_i.dram_read),
       .round_req_o        (round_req_o),
       .round_o            (round_o),

@@ -1,9 +1,10 @@
 // Outcome and follow-up work of one tracker entry
 //
 // When every source has answered, the class table decides the outcome once.
-// We keep what it asks for (the line write, an SLC way drop and a filter
-// rewrite) as pending bits that clear as the shared resources take them, and
-// hand the response part to the response logic.
+// We keep what it asks for (the line write, a DRAM copy for clean to physical
+// storage, an SLC way drop and a filter rewrite) as pending bits that clear as
+// the shared resources take them, and hand the response part to the response
+// logic. The DRAM copy is then waited for until its write response.
 `include "slh_assert.svh"
 
 module slh_tracker_entry_outcome
@@ -32,6 +33,8 @@ module slh_tracker_entry_outcome
 
     // Work taken by the shared resources, or sent back by the lookup
     input logic write_taken_i,
+    input logic persist_taken_i,
+    input logic persist_done_i,
     input logic rewrite_taken_i,
     input logic drop_taken_i,
     input logic rewrite_retry_i,
@@ -42,6 +45,8 @@ module slh_tracker_entry_outcome
     output logic          write_slc_o,
     output line_strb_t    write_strb_o,
     output logic          write_merge_o,
+    output logic          persist_need_o,
+    output logic          persist_wait_o,
     output logic          drop_need_o,
     output logic          rewrite_need_o,
     output cluster_mask_t rewrite_presence_o,
@@ -60,6 +65,8 @@ module slh_tracker_entry_outcome
   logic          write_slc_q;
   line_strb_t    write_strb_q;
   logic          write_merge_q;
+  logic          persist_need_q;
+  logic          persist_wait_q;
   logic          drop_need_q;
   logic          rewrite_need_q;
   cluster_mask_t rewrite_presence_q;
@@ -72,6 +79,7 @@ module slh_tracker_entry_outcome
   logic          decide_merge;
   logic          decide_drop;
   logic          decide_rewrite;
+  logic          decide_persist;
   cluster_mask_t new_presence;
   logic          new_owner_valid;
 
@@ -93,6 +101,7 @@ module slh_tracker_entry_outcome
       .merge_o      (decide_merge),
       .drop_o       (decide_drop),
       .rewrite_o    (decide_rewrite),
+      .persist_o    (decide_persist),
       .data_o       (with_data_o),
       .err_o        (err_o),
       .state_o      (state_o),
@@ -107,6 +116,8 @@ module slh_tracker_entry_outcome
       write_slc_q <= 1'b0;
       write_strb_q <= '0;
       write_merge_q <= 1'b0;
+      persist_need_q <= 1'b0;
+      persist_wait_q <= 1'b0;
       drop_need_q <= 1'b0;
       rewrite_need_q <= 1'b0;
       rewrite_presence_q <= '0;
@@ -124,6 +135,7 @@ module slh_tracker_entry_outcome
         write_slc_q <= decide_write_slc;
         write_strb_q <= decide_strb;
         write_merge_q <= decide_merge;
+        persist_need_q <= decide_persist;
         drop_need_q <= decide_drop;
         rewrite_need_q <= decide_rewrite;
         rewrite_presence_q <= new_presence;
@@ -133,6 +145,14 @@ module slh_tracker_entry_outcome
 
       if (write_taken_i) begin
         write_need_q <= 1'b0;
+      end
+
+      if (persist_taken_i) begin
+        persist_need_q <= 1'b0;
+        persist_wait_q <= 1'b1;
+      end
+      if (persist_done_i) begin
+        persist_wait_q <= 1'b0;
       end
 
       if (rewrite_taken_i) begin
@@ -155,6 +175,8 @@ module slh_tracker_entry_outcome
   assign write_slc_o = write_slc_q;
   assign write_strb_o = write_strb_q;
   assign write_merge_o = write_merge_q;
+  assign persist_need_o = persist_need_q;
+  assign persist_wait_o = persist_wait_q;
   assign drop_need_o = drop_need_q;
   assign rewrite_need_o = rewrite_need_q;
   assign rewrite_presence_o = rewrite_presence_q;
@@ -163,5 +185,7 @@ module slh_tracker_entry_outcome
   assign rewrite_o = decide_rewrite;
 
   `SLH_ASSERT(FillWrittenOrDropped, settle_i && result_i.slc_fill |-> decide_write || decide_drop)
+  `SLH_ASSERT(PersistDoneExpected, persist_done_i |-> persist_wait_q)
+  `SLH_ASSERT(PersistAfterMerge, persist_taken_i |-> !write_need_q)
 
 endmodule

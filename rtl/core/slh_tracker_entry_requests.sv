@@ -30,6 +30,7 @@ module slh_tracker_entry_requests
     input logic own_slc_i,
     input logic bi_mem_i,
     input logic own_mem_i,
+    input logic persist_mem_i,
 
     // Transaction record and data
     input requester_t    requester_i,
@@ -70,7 +71,8 @@ module slh_tracker_entry_requests
     output logic rewrite_taken_o,
     output logic drop_taken_o,
     output logic bi_write_taken_o,
-    output logic own_write_taken_o
+    output logic own_write_taken_o,
+    output logic persist_taken_o
 );
 
   localparam entry_t ThisEntry = entry_t'(Index);
@@ -181,7 +183,7 @@ module slh_tracker_entry_requests
   end
 
   // Memory writes
-  assign mem_wr_req_o = bi_mem_i || own_mem_i;
+  assign mem_wr_req_o = bi_mem_i || own_mem_i || persist_mem_i;
 
   always_comb begin
     mem_wr_o = '0;
@@ -191,11 +193,16 @@ module slh_tracker_entry_requests
       mem_wr_o.line = bi_line_i;
       mem_wr_o.data = alt_i;
       mem_wr_o.strb = '1;
-    end else begin
+    end else if (own_mem_i) begin
       mem_wr_o.kind = MemWriteNoAlloc;
       mem_wr_o.line = line_i;
       mem_wr_o.data = write_data_i;
       mem_wr_o.strb = write_strb_i;
+    end else begin
+      mem_wr_o.kind = MemWritePersist;
+      mem_wr_o.line = line_i;
+      mem_wr_o.data = write_data_i;
+      mem_wr_o.strb = '1;
     end
   end
 
@@ -208,6 +215,7 @@ module slh_tracker_entry_requests
       (bi_mem_i && mem_wr_grant_i);
   assign own_write_taken_o = (own_slc_i && slc_grant_i && !victim_read_i && !slc_read_i &&
       !bi_slc_i) || (own_mem_i && mem_wr_grant_i && !bi_mem_i);
+  assign persist_taken_o = persist_mem_i && mem_wr_grant_i && !bi_mem_i && !own_mem_i;
 
   `SLH_ASSERT(OneLookupKind, $onehot0({pick_access, pick_bi_lookup, pick_rewrite, pick_drop}))
 

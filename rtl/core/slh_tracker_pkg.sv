@@ -16,6 +16,11 @@ package slh_tracker_pkg;
     return (op == OpWriteBackFull) || (op == OpWriteCleanFull);
   endfunction
 
+  // Reads the SLC line when it is dirty there, to copy it to DRAM
+  function automatic logic reads_slc(op_e op, logic lost, logic slc_dirty);
+    return is_read(op, lost) || ((op == OpCleanPhysical) && slc_dirty);
+  endfunction
+
   function automatic logic takes_buffer(op_e op);
     return is_io_write(op) || is_write_back(op);
   endfunction
