@@ -26,9 +26,10 @@ CHOICES = {
 
 def edge_plan(agent, snoop):
     """Dataless answers on cycle t + 24, data answers with their last beat
-    there, unless other snoop data already waits for the channel."""
+    there, unless another snoop is open. The other answers keep short
+    delays, so they always fit around an answer on the edge."""
     with_data = agent.cache.state(snoop.line) in (State.UD, State.SD, State.UC)
-    if with_data and (agent.transfers or agent.current_transfer):
+    if with_data and (agent.transfers or agent.current_transfer or len(agent.snoops_open) > 1):
         return None
     return SnoopPlan(delay=SNOOP_CONTRACT - 3 if with_data else SNOOP_CONTRACT, exact=True)
 
@@ -41,6 +42,7 @@ async def test_snoop_contract_edge(dut):
     env.track_model = False
     for agent in env.clusters:
         agent.snoop_hooks = [edge_plan]
+        agent.snoop_delay = (1, 10)
     lines = [shared_line(400 + index) for index in range(8)]
     env.watch_lines(lines)
     end = env.cycle + CYCLES
