@@ -424,6 +424,8 @@ module tb_hn
       io_r_valid, dram_awvalid, dram_wvalid, dram_arvalid, dram_bready, dram_rready,
       apb_pready, irq}))
 
+  `TB_CHECK(apb_no_wait, apb_pready)
+
   // DRAM bursts are whole lines
   `TB_CHECK(dram_aw_line, dram_awvalid |-> dram_awlen == 8'd3 && dram_awsize == 3'd4 &&
       dram_awburst == 2'd1 && dram_awaddr[5:0] == 6'd0 && dram_awid == DramWriteId &&
@@ -449,8 +451,8 @@ module tb_hn
 
   `TB_CHECK(dram_w_last, dram_wvalid |-> dram_wlast == (dram_w_beat == 2'd3))
 
-  // AXI ports: stable responses, and at most 16 transactions from the
-  // address handshake to the B handshake or the last R beat
+  // Stable AXI responses and the limit of 16 transactions per port, each
+  // counted from its address handshake to its B or last R beat
   localparam int unsigned MaxOutstanding = 16;
 
   for (genvar p = 0; p < NumHnIoPorts; p++) begin : gen_io_checks
