@@ -46,18 +46,21 @@ module slh_tracker_entry_response
     output logic         compack_miss_o
 );
 
-  localparam logic [7:0] CompAckSlack = 8'd4;
+  // The timer is one bit wider than the register, so that the largest
+  // contract plus the allowance is still reached before it wraps
+  localparam int unsigned TimerWidth = 9;
+  localparam logic [TimerWidth-1:0] CompAckSlack = TimerWidth'(4);
 
-  logic               with_data_q;
-  logic               responded_q;
-  beat_index_t        dat_beat_q;
-  cache_state_e       state_q;
-  resp_err_e          err_q;
-  logic               compack_need_q;
-  logic         [7:0] compack_timer_q;
+  logic                          with_data_q;
+  logic                          responded_q;
+  beat_index_t                   dat_beat_q;
+  cache_state_e                  state_q;
+  resp_err_e                     err_q;
+  logic                          compack_need_q;
+  logic         [TimerWidth-1:0] compack_timer_q;
 
-  logic               last_response;
-  logic               compack_expired;
+  logic                          last_response;
+  logic                          compack_expired;
 
   assign rsp_req_o = ready_i && !responded_q && !with_data_q;
   assign rsp_o = '{txn_id: txn_id_i, state: state_q, err: err_q};
@@ -72,7 +75,7 @@ module slh_tracker_entry_response
       };
 
   // The allowance covers the port's registers on the response and CompAck paths
-  assign compack_expired = {1'b0, compack_timer_q} >= ({1'b0, compack_timeout_i} + {1'b0, CompAckSlack});
+  assign compack_expired = compack_timer_q >= (TimerWidth'(compack_timeout_i) + CompAckSlack);
 
   assign last_response = (rsp_req_o && rsp_grant_i) ||
       (dat_req_o && dat_grant_i && (dat_beat_q == beat_index_t'(BeatsPerLine - 1)));
@@ -113,7 +116,7 @@ module slh_tracker_entry_response
 
       // CompAck, or its timer
       if (responded_q && compack_need_q) begin
-        compack_timer_q <= compack_timer_q + 8'd1;
+        compack_timer_q <= compack_timer_q + 1'b1;
         if (compack_valid_i && (compack_txn_id_i == txn_id_i)) begin
           compack_need_q <= 1'b0;
         end else if (compack_expired) begin
@@ -134,6 +137,7 @@ module slh_tracker_entry_response
   `SLH_ASSERT(BeatsOnlyAfterStart, dat_req_o && !dat_first_o |-> dat_grant_i)
   `SLH_ASSERT(NoDataWithError, dat_req_o |-> err_q == ErrOkay)
   `SLH_ASSERT(ErrorResponseIsStateI, rsp_req_o && (err_q != ErrOkay) |-> state_q == StateI)
+  `SLH_ASSERT(CompAckTimerNeverWraps, compack_timer_q != '1)
   `SLH_COVER(CompAckMissed, compack_miss_o)
 
 endmodule
