@@ -1030,7 +1030,8 @@ AXI4 IO ports
 Every AXI port accepts up to 16 outstanding transactions, reads and writes
 together, counted from the AW or AR handshake to the B handshake or the last
 R beat. With 16 outstanding it holds ``io_aw_ready_o`` and ``io_ar_ready_o``
-low. The port may hold ``io_w_ready_o`` low until it has accepted the AW of
+low, except in a cycle in which one of them ends, because the slot that ends
+can take a new transaction in that same cycle. The port may hold ``io_w_ready_o`` low until it has accepted the AW of
 the burst.
 
 This release supports single-line bursts only. A burst is single-line when

@@ -69,7 +69,8 @@ module slh_io_port
     SlotOffered  = 3'd3,
     SlotAdmitted = 3'd4,
     SlotDone     = 3'd5,
-    SlotSending  = 3'd6
+    SlotSending  = 3'd6,
+    SlotRetiring = 3'd7
   } slot_state_e;
 
   typedef struct packed {
@@ -89,12 +90,15 @@ module slh_io_port
   slot_t       [IoSlots-1:0] slot_q;
   slot_mask_t  [IoSlots-1:0] wait_q;
   slot_mask_t                free_mask;
+  slot_mask_t                retiring;
   slot_mask_t                in_flight;
   slot_mask_t                freeing;
+  slot_mask_t                released;
 
   always_comb begin
     for (int s = 0; s < IoSlots; s++) begin
       free_mask[s] = state_q[s] == SlotFree;
+      retiring[s]  = state_q[s] == SlotRetiring;
       in_flight[s] = (state_q[s] == SlotOffered) || (state_q[s] == SlotAdmitted);
     end
   end
@@ -146,8 +150,10 @@ module slh_io_port
 
   always_comb begin
     for (int s = 0; s < IoSlots; s++) begin
-      aw_older[s] = !free_mask[s] && !freeing[s] && slot_q[s].write && (slot_q[s].id == aw_i.id);
-      ar_older[s] = !free_mask[s] && !freeing[s] && !slot_q[s].write && (slot_q[s].id == ar_i.id);
+      aw_older[s] = !free_mask[s] && !retiring[s] && !freeing[s] && slot_q[s].write &&
+          (slot_q[s].id == aw_i.id);
+      ar_older[s] = !free_mask[s] && !retiring[s] && !freeing[s] && !slot_q[s].write &&
+          (slot_q[s].id == ar_i.id);
     end
   end
 
@@ -427,7 +433,19 @@ module slh_io_port
     end
   end
 
-  // Slot updates
+  // Slot updates. A slot whose last R beat or B has been handed to the output
+  // register releases the transactions of its ID that wait behind it, but it
+  // stays counted as outstanding until the master takes that beat.
+  logic     b_slot_valid_q;
+  io_slot_t b_slot_q;
+  logic     r_slot_valid_q;
+  io_slot_t r_slot_q;
+  logic     b_taken;
+  logic     r_last_taken;
+
+  assign b_taken = b_valid_o && b_ready_i;
+  assign r_last_taken = r_valid_o && r_ready_i && r_o.last;
+
   always_comb begin
     freeing = '0;
     if (read_done) begin
@@ -435,6 +453,35 @@ module slh_io_port
     end
     if (b_load) begin
       freeing = freeing | write_grant;
+    end
+    released = '0;
+    if (b_taken && b_slot_valid_q) begin
+      released[b_slot_q] = 1'b1;
+    end
+    if (r_last_taken && r_slot_valid_q) begin
+      released[r_slot_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_slot_valid_q <= 1'b0;
+      b_slot_q <= '0;
+      r_slot_valid_q <= 1'b0;
+      r_slot_q <= '0;
+    end else begin
+      if (b_load) begin
+        b_slot_valid_q <= 1'b1;
+        b_slot_q <= write_pick;
+      end else if (b_taken) begin
+        b_slot_valid_q <= 1'b0;
+      end
+      if (read_done) begin
+        r_slot_valid_q <= 1'b1;
+        r_slot_q <= read_done_slot;
+      end else if (r_last_taken) begin
+        r_slot_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -447,6 +494,9 @@ module slh_io_port
       for (int s = 0; s < IoSlots; s++) begin
         wait_q[s] <= wait_q[s] & ~freeing;
         if (freeing[s]) begin
+          state_q[s] <= SlotRetiring;
+        end
+        if (released[s]) begin
           state_q[s] <= SlotFree;
         end
       end
@@ -521,6 +571,10 @@ module slh_io_port
   end
 
   // Checks
+  `SLH_ASSERT(released_slot_retiring, (released & ~retiring) == '0)
+  `SLH_ASSERT(b_slot_tracked, b_valid_o |-> b_slot_valid_q)
+  `SLH_ASSERT(r_last_slot_tracked, r_valid_o && r_o.last |-> r_slot_valid_q)
+
   logic        [TagPadWidth-1:0] rsp_tag_pad;
   logic        [TagPadWidth-1:0] dat_tag_pad;
   logic                          line_clash;
