@@ -69,7 +69,7 @@ module slh_snoop
   logic          [  NumRounds-1:0]                pass_dirty_q;
   cluster_mask_t [  NumRounds-1:0]                data_source_q;
   beat_count_t   [  NumRounds-1:0]                beats_q;
-  logic          [  NumRounds-1:0][          7:0] timer_q;
+  logic          [  NumRounds-1:0][          8:0] timer_q;
 
   // Quarantine per cluster and identifier, with what is still owed by the late cluster
   logic          [NumClusters-1:0][NumRounds-1:0] quarantine_q;
@@ -115,7 +115,7 @@ module slh_snoop
   always_comb begin
     for (int r = 0; r < NumRounds; r++) begin
       complete[r] = (pending_q[r] == '0) && (!data_expected_q[r] || (beats_q[r] == FullLine));
-      expired[r]  = !complete[r] && ({1'b0, timer_q[r]} >= expiry);
+      expired[r]  = !complete[r] && (timer_q[r] >= expiry);
       finish[r]   = active_q[r] && !reported_q[r] && (complete[r] || expired[r]);
     end
   end
@@ -172,8 +172,8 @@ module slh_snoop
     end else begin
       // Timers run while a round is open
       for (int r = 0; r < NumRounds; r++) begin
-        if (active_q[r] && !reported_q[r] && (timer_q[r] != 8'hff)) begin
-          timer_q[r] <= timer_q[r] + 8'd1;
+        if (active_q[r] && !reported_q[r] && (timer_q[r] != 9'h1ff)) begin
+          timer_q[r] <= timer_q[r] + 9'd1;
         end
       end
 
