@@ -918,10 +918,15 @@ snoop answers except where the table says so.
      - Port buffer into the SLC
      - I
      - Requester removed. Owner cleared only if it is the requester.
-   * - WriteCleanFull
+   * - WriteCleanFull, requester present
      - None
      - Port buffer into the SLC
      - UC if no other cluster is present, else SC
+     - Unchanged
+   * - WriteCleanFull, requester not present
+     - None
+     - Port buffer into the SLC
+     - I
      - Unchanged
    * - Evict
      - None

@@ -514,7 +514,10 @@ class HomeModel:
         self.write_poc(line, pending.data, region)
         outcome.state = State.UC
         entry = self.filter.entry(line) if region.shareable else None
-        if entry is not None and entry.presence - {cluster}:
+        if region.shareable and (entry is None or cluster not in entry.presence):
+            # A back-invalidation took the copy after the port's buffer was read
+            outcome.state = State.I
+        elif entry is not None and entry.presence - {cluster}:
             outcome.state = State.SC
         if self.copy_state(cluster, line) != State.I:
             self.set_copy(cluster, line, outcome.state, self.copy_data(cluster, line))

@@ -149,8 +149,13 @@ module slh_coh_table
         if (superseded_i) begin
           decision_o.grant_state = StateI;
         end else begin
-          decision_o.slc_plan    = SlcPlanWrite;
-          decision_o.grant_state = (others != '0) ? StateSC : StateUC;
+          decision_o.slc_plan = SlcPlanWrite;
+          if (filter_used && !requester_present) begin
+            // A back-invalidation took the copy after the line left the port
+            decision_o.grant_state = StateI;
+          end else begin
+            decision_o.grant_state = (others != '0) ? StateSC : StateUC;
+          end
         end
       end
 

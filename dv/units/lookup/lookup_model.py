@@ -147,6 +147,9 @@ class LookupModel:
         elif op == "WriteCleanFull":
             if request.superseded:
                 d["grant"] = STATE_I
+            elif used and not (presence & requester_mask):
+                # A back-invalidation took the writer's copy after its buffer was read
+                d.update(plan=PLAN_WRITE, grant=STATE_I)
             else:
                 d.update(plan=PLAN_WRITE, grant=STATE_SC if others else STATE_UC)
         elif op in ("CleanShared", "CleanOuter", "CleanPhysical"):
