@@ -29,6 +29,7 @@ module slh_tracker_decide
     output logic          drop_o,
     output logic          rewrite_o,
     output logic          persist_o,
+    output logic          persist_barrier_o,
     output logic          data_o,
     output resp_err_e     err_o,
     output cache_state_e  state_o,
@@ -56,6 +57,7 @@ module slh_tracker_decide
     drop_o = 1'b0;
     rewrite_o = 1'b0;
     persist_o = 1'b0;
+    persist_barrier_o = 1'b0;
     data_o = 1'b0;
     err_o = ErrOkay;
     state_o = result_i.grant_valid ? result_i.grant_state : StateI;
@@ -114,7 +116,12 @@ module slh_tracker_decide
       // carries the newest line, the snoop data or else the SLC line
       write_o = dirty_snoop && result_i.slc_hit;
       write_slc_o = 1'b1;
-      persist_o = dirty_snoop || result_i.slc_dirty;
+      persist_o = 1'b1;
+
+      // With nothing dirty to copy, an older write of the line may still sit
+      // in the memory write queue. A write with no strobes behind it on the
+      // one write ID completes only after that write, so we wait for it.
+      persist_barrier_o = !(dirty_snoop || result_i.slc_dirty);
     end else begin
       // CleanUnique, MakeUnique and the clean operations
       if (dirty_snoop && result_i.snoop_dirty_to_slc) begin

@@ -196,6 +196,7 @@ module slh_tracker_entry
   logic                             write_merge;
   logic                             persist_need;
   logic                             persist_wait;
+  logic                             persist_barrier;
   logic                             drop_need;
   logic                             rewrite_need;
   cluster_mask_t                    rewrite_presence;
@@ -291,6 +292,7 @@ module slh_tracker_entry
       .bi_mem_i             (want_bi_mem),
       .own_mem_i            (want_own_mem),
       .persist_mem_i        (want_persist_mem),
+      .persist_barrier_i    (persist_barrier),
       .requester_i          (requester_q),
       .op_i                 (op_q),
       .line_i               (line_q),
@@ -359,6 +361,7 @@ module slh_tracker_entry
       .write_merge_o        (write_merge),
       .persist_need_o       (persist_need),
       .persist_wait_o       (persist_wait),
+      .persist_barrier_o    (persist_barrier),
       .drop_need_o          (drop_need),
       .rewrite_need_o       (rewrite_need),
       .rewrite_presence_o   (rewrite_presence),

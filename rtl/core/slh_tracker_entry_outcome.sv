@@ -47,6 +47,7 @@ module slh_tracker_entry_outcome
     output logic          write_merge_o,
     output logic          persist_need_o,
     output logic          persist_wait_o,
+    output logic          persist_barrier_o,
     output logic          drop_need_o,
     output logic          rewrite_need_o,
     output cluster_mask_t rewrite_presence_o,
@@ -80,33 +81,36 @@ module slh_tracker_entry_outcome
   logic          decide_drop;
   logic          decide_rewrite;
   logic          decide_persist;
+  logic          decide_barrier;
+  logic          persist_barrier_q;
   cluster_mask_t new_presence;
   logic          new_owner_valid;
 
   slh_tracker_decide u_decide (
-      .op_i         (op_i),
-      .result_i     (result_i),
-      .superseded_i (superseded_i),
-      .full_line_i  (full_line_i),
-      .wmask_i      (wmask_i),
-      .snoop_line_i (snoop_line_i),
-      .snoop_dirty_i(snoop_dirty_i),
-      .snoop_late_i (snoop_late_i),
-      .snoop_kept_i (snoop_kept_i),
-      .base_whole_i (base_whole_i),
-      .dram_err_i   (dram_err_i),
-      .write_o      (decide_write),
-      .write_slc_o  (decide_write_slc),
-      .strb_o       (decide_strb),
-      .merge_o      (decide_merge),
-      .drop_o       (decide_drop),
-      .rewrite_o    (decide_rewrite),
-      .persist_o    (decide_persist),
-      .data_o       (with_data_o),
-      .err_o        (err_o),
-      .state_o      (state_o),
-      .presence_o   (new_presence),
-      .owner_valid_o(new_owner_valid)
+      .op_i             (op_i),
+      .result_i         (result_i),
+      .superseded_i     (superseded_i),
+      .full_line_i      (full_line_i),
+      .wmask_i          (wmask_i),
+      .snoop_line_i     (snoop_line_i),
+      .snoop_dirty_i    (snoop_dirty_i),
+      .snoop_late_i     (snoop_late_i),
+      .snoop_kept_i     (snoop_kept_i),
+      .base_whole_i     (base_whole_i),
+      .dram_err_i       (dram_err_i),
+      .write_o          (decide_write),
+      .write_slc_o      (decide_write_slc),
+      .strb_o           (decide_strb),
+      .merge_o          (decide_merge),
+      .drop_o           (decide_drop),
+      .rewrite_o        (decide_rewrite),
+      .persist_o        (decide_persist),
+      .persist_barrier_o(decide_barrier),
+      .data_o           (with_data_o),
+      .err_o            (err_o),
+      .state_o          (state_o),
+      .presence_o       (new_presence),
+      .owner_valid_o    (new_owner_valid)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,6 +122,7 @@ module slh_tracker_entry_outcome
       write_merge_q <= 1'b0;
       persist_need_q <= 1'b0;
       persist_wait_q <= 1'b0;
+      persist_barrier_q <= 1'b0;
       drop_need_q <= 1'b0;
       rewrite_need_q <= 1'b0;
       rewrite_presence_q <= '0;
@@ -136,6 +141,7 @@ module slh_tracker_entry_outcome
         write_strb_q <= decide_strb;
         write_merge_q <= decide_merge;
         persist_need_q <= decide_persist;
+        persist_barrier_q <= decide_barrier;
         drop_need_q <= decide_drop;
         rewrite_need_q <= decide_rewrite;
         rewrite_presence_q <= new_presence;
@@ -177,6 +183,7 @@ module slh_tracker_entry_outcome
   assign write_merge_o = write_merge_q;
   assign persist_need_o = persist_need_q;
   assign persist_wait_o = persist_wait_q;
+  assign persist_barrier_o = persist_barrier_q;
   assign drop_need_o = drop_need_q;
   assign rewrite_need_o = rewrite_need_q;
   assign rewrite_presence_o = rewrite_presence_q;

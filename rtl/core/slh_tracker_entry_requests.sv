@@ -31,6 +31,7 @@ module slh_tracker_entry_requests
     input logic bi_mem_i,
     input logic own_mem_i,
     input logic persist_mem_i,
+    input logic persist_barrier_i,
 
     // Transaction record and data
     input requester_t    requester_i,
@@ -202,7 +203,7 @@ module slh_tracker_entry_requests
       mem_wr_o.kind = MemWritePersist;
       mem_wr_o.line = line_i;
       mem_wr_o.data = write_data_i;
-      mem_wr_o.strb = '1;
+      mem_wr_o.strb = persist_barrier_i ? '0 : '1;
     end
   end
 
