@@ -981,9 +981,12 @@ source is known. CleanShared and clean to outer cache complete when the SLC
 write is done. Clean to physical storage also writes the SLC line to DRAM
 and marks it clean, and its response waits for the DRAM write response.
 When the line is dirty in a cluster and in the SLC, the cluster data is
-merged into the SLC first and exactly one DRAM write follows. In this release
-clean to physical storage does not yet write the line to DRAM, and that
-part comes with the maintenance engine.
+merged into the SLC first and exactly one DRAM write follows. When nothing
+is dirty, an older write of the line can still be waiting in the memory
+write queue (an SLC victim, for example). The home then queues a write of
+the line with no byte strobes set, and the response waits for its write
+response, which DRAM returns only after every older write on the single
+write ID.
 
 Private regions
 ~~~~~~~~~~~~~~~
