@@ -5,8 +5,8 @@ Before design work started, the plan was handed with the requirements to
 reviewers who had no part in it. They worked concrete cases through it and
 reported only faults they could show with a failing case. Every fault below
 is fixed in the design and in the interface specification. The last column
-names the test or run that covers it. Where it says "no test yet", the
-finding is on the known-issues list until a test exists.
+names the test that covers it, and every test named here is in the
+regression list run by ``make test``.
 
 Findings on the plan
 --------------------
@@ -131,7 +131,7 @@ Findings on the plan
      - high
      - It releases the line once the line is in the write queue. Only its
        own requester waits for the write response.
-     - no test yet
+     - ``test_rv4_persist_pending_write``
    * - DR-14
      - The line hold time depended on CompAck, which had no contract, so a
        slow CompAck stretched every chain and a missing one hung it.
@@ -173,22 +173,25 @@ are part of the interface specification.
      - Rule adopted
      - Covered by
    * - RV-1
-     - The write-back check was made when a snoop passed the cluster port.
-       A snoop that passed before the write-back request or its data had
-       arrived was answered without data, and the cluster's dirty line was
-       lost.
+     - Cluster 0 holds X as UD. A SnpUnique for cluster 1's ReadUnique
+       passes port 0 in the same cycle as cluster 0 sends WriteBackFull X,
+       so the port buffer does not hold X yet. Cluster 0 answers without
+       data, the port attaches nothing, and cluster 1 gets old SLC or DRAM
+       data. The answer can also overtake the four write-back beats.
      - high
-     - The port checks at the snoop response. A response without data to
-       SnpUnique or SnpCleanInvalid that meets a write-back of the line, even
-       one whose beats are still arriving, is held until all four beats are
-       buffered and then carries them as dirty data. The cluster must send
-       the write-back request no later than that response.
+     - The port checks for a write-back of the line when the snoop answer
+       arrives, not when the snoop passes. An answer without data to
+       SnpUnique or SnpCleanInvalid that meets a write-back, even one whose
+       beats are still arriving, waits for all four beats and then carries
+       them as dirty data. The cluster sends the write-back request no later
+       than that answer.
      - ``test_rv1_wire_crossing``
    * - RV-2
-     - A clean operation from a cluster that held the line, or one that
-       invalidated a copy without clearing its presence bit, left the filter
-       disagreeing with the caches. A later store from a recorded owner went
-       unsnooped.
+     - Cluster 0 holds X as SD with a CleanUnique waiting. Cluster 1's
+       CleanShared invalidates cluster 0 but leaves its presence bit, so the
+       CleanUnique is granted without data for a line cluster 0 no longer
+       has. A requester that holds X as UC and sends CleanShared loses its
+       owner record, and its later silent store is never snooped.
      - high
      - Clean operations are issued only from I or SC, and CleanInvalid and
        MakeInvalid only from I. The owner, if it is not the requester, is
@@ -196,26 +199,35 @@ are part of the interface specification.
        presence bit.
      - ``test_rv2_clean_presence``
    * - RV-3
-     - MakeUnique discarded the dirty data returned by its snoops. Bytes
-       that the requester did not overwrite went back to an older value.
+     - Cluster 1 holds X as UD with a value others have read. Cluster 0's
+       MakeUnique invalidates cluster 1 and drops its dirty data, so until
+       cluster 0 stores, a ReadShared from cluster 2 gets the older SLC or
+       DRAM value (a CoRR violation). An unwritten UCE line evicted by
+       cluster 0 loses the value the same way.
      - high
      - Dirty data returned to a MakeUnique is written into the SLC. A
        cluster that holds SD or UD never issues MakeUnique.
      - ``test_rv3_makeunique_dirty``
    * - RV-4
-     - Clean to physical storage answered its requester when the line
-       entered the write queue, before DRAM held the data.
+     - X is dirty in the SLC only. A fill evicts it, and its data waits in
+       the memory write queue for the DRAM write response. A clean to
+       physical storage of X finds no owner and an SLC miss, has nothing to
+       write and answers at once, before DRAM holds the data.
      - medium
-     - The line is released when it is in the write queue, but the
-       requester's response waits for the DRAM write response.
-     - ``test_rv4_persist_pending_write``, a known issue until the DRAM
-       write of clean to physical storage is built
+     - With nothing dirty to copy, clean to physical storage queues a write
+       of the line with no byte strobes behind any older queued write and
+       answers after its write response. Writes share one write ID, so that
+       response comes after the older write's.
+     - ``test_rv4_persist_queued_write``, ``test_rv4_persist_pending_write``
    * - RV-5
-     - In a round with several targets, one cluster was late while another
-       had returned dirty data in time. The round ended with an error and
-       the dirty data was discarded.
+     - Cluster 1 holds X as SD and cluster 2 as SC. Cluster 0's ReadUnique
+       gets cluster 1's dirty data in time but cluster 2 is late. The
+       requester gets an error, the dirty data is dropped, and the filter
+       names cluster 2 as owner. A CleanUnique from cluster 1 in the same
+       situation leaves cluster 1 with its dirty line while the filter
+       names cluster 2.
      - high
      - Dirty data received in time is written into the SLC or the write
        queue before the line is released. The filter keeps the late cluster
-       present, and keeps it as owner if it was the owner.
+       present, and a requester that was owner stays owner.
      - ``test_rv5_timeout_keeps_dirty``
