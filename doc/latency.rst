@@ -20,9 +20,10 @@ for long. The same-line chain ahead of a transaction holds at most one
 transaction from each other requester, at most one maintenance line
 operation and at most one back-invalidation.
 
-None of the figures below has been measured on the RTL yet. They are the
-design targets that the RTL must meet, and the latency test
-(``test_latency_random``) checks the resulting bounds.
+The terms below are design targets that the RTL must meet. The terms
+themselves have not been measured one by one. The tests measure whole
+latencies at the pins against the resulting bounds, and the results are in
+the last section.
 
 Terms
 -----
@@ -272,3 +273,50 @@ The count ends at the last response beat at the pins. The testbench keeps
 response and data credits. A transaction measured this way has a latency of
 at most ``L(r)``, because the start is never before its eligibility. ``E``
 and the 46-cycle retire allowance are design targets like the terms above.
+
+Measured results
+----------------
+
+Every figure below was measured by ``make test`` with the seed of the test's
+list line, at the pins as described above. Random traffic seldom lines up
+the worst case, so these maxima show that the bounds hold in the runs and
+catch large regressions. They do not replace the derivation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Test
+     - Requester
+     - Maximum (cycles)
+     - Bound (cycles)
+   * - ``test_latency_random``
+     - clusters 0, 1, 2, 3
+     - 77, 92, 95, 90
+     - 377
+   * - ``test_dr11_table_swap``
+     - cluster 0 across the swap
+     - 105
+     - 433
+   * - ``test_pool_random``
+     - pool AXI ports 0 to 6
+     - 123
+     - 544
+   * - ``test_pool_random``
+     - pool AXI port 7
+     - 181
+     - 608
+
+The pool bounds follow the same formula with no back-invalidation term and
+no maintenance term (the engine is in no host mask in that test), seven
+other ports that can reach a line (``P`` = 7), and a slot wait of 64 cycles,
+or 128 for port 7, whose fourth slot goes to maintenance in the pool reset
+table.
+
+One term has been timed alone. For a read that misses the SLC with nothing
+else in flight, the tracker issues the DRAM read 4 cycles after lookup and
+sends the last beat 6 cycles after the last DRAM beat, which at the 40-cycle
+DRAM limit gives 50 cycles from lookup, against ``S`` = 51. The tracker
+sends read data once the whole line is in, which costs about 3 cycles over
+forwarding beat by beat.
+
