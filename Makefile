@@ -103,6 +103,13 @@ test:
 	  --sim-sv '$(SIM_SV_CMD)' --sim-cocotb '$(SIM_COCOTB_CMD)' \
 	  --random-init '$(SIM_RANDOM_INIT)'
 
+# Coverage: the top-level tests of tb_hn again under Verilator, or TESTS=name,name,
+# with line and branch counts of the RTL in $(BUILD_DIR)/coverage/summary.txt
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage/run.py --list $(TEST_LIST) --build-dir $(BUILD_DIR)/coverage \
+	  --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS))
+
 # Mutant check: every row of dv/mutants/table.tsv, or MUTANTS=id,id, each on
 # its own copy of the RTL under $(BUILD_DIR)/mutants (MUTANTS_COMMIT=rev copies
 # a commit instead of the work tree)

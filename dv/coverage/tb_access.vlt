@@ -1,0 +1,4 @@
+`verilator_config
+
+// The Python agents drive and read the flat signals of the testbench top only
+public_flat_rw -module "tb_hn" -var "*"
