@@ -26,6 +26,8 @@ LINE_GONE = "line gone"
 TIMED_OUT = "timed out"
 DID_NOT_RUN = "did not run"
 REFERENCE_FAILS = "reference fails"
+EQUIVALENT = "equivalent"
+NOT_PROVED = "not proved"
 
 
 @dataclass
@@ -177,6 +179,26 @@ def run_test(directory, test, options):
     return KILLED, detail
 
 
+def run_proof(directory, proof, options):
+    """Run an equivalence proof (eqy) of the copy against its gold and gate."""
+    result = subprocess.run(["eqy", "-f", "-j", str(options.jobs), "-d", str(directory / "eqy"),
+                             str(directory / proof)],
+                            cwd=directory, capture_output=True, text=True, check=False)
+    (directory / "run.log").write_text(result.stdout + result.stderr)
+    last = (result.stdout.strip().splitlines() or ["no output"])[-1]
+    return (EQUIVALENT if result.returncode == 0 else NOT_PROVED), last.strip()
+
+
+def is_proof(test):
+    return test.endswith(".eqy")
+
+
+def catcher_exists(test):
+    if is_proof(test):
+        return (REPO / test).is_file()
+    return find_test(test) is not None
+
+
 def run_reference(test, options):
     start = time.monotonic()
     directory = options.build_dir / f"reference_{test}"
@@ -196,7 +218,10 @@ def run_mutant(mutant, options):
     built, message = builds(directory)
     if not built:
         return Result(mutant.id, NO_BUILD, message, time.monotonic() - start)
-    status, detail = run_test(directory, mutant.test, options)
+    if is_proof(mutant.test):
+        status, detail = run_proof(directory, mutant.test, options)
+    else:
+        status, detail = run_test(directory, mutant.test, options)
     return Result(mutant.id, status, detail, time.monotonic() - start)
 
 
@@ -229,15 +254,15 @@ def main():
         print(f"mutants: {len(waivers)} waivers in {README.name}, at most {MAX_WAIVERS}",
               file=sys.stderr)
         return 2
-    missing = sorted({mutant.test for mutant in mutants if not find_test(mutant.test)})
+    missing = sorted({mutant.test for mutant in mutants if not catcher_exists(mutant.test)})
     if missing:
-        print(f"mutants: catching tests in no test list: {', '.join(missing)}", file=sys.stderr)
+        print(f"mutants: catching tests or proofs not found: {', '.join(missing)}", file=sys.stderr)
         return 2
 
     # The real RTL must pass every catching test, or no kill means anything
     options.build_dir.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
-    tests = sorted({mutant.test for mutant in mutants})
+    tests = sorted({mutant.test for mutant in mutants if not is_proof(mutant.test)})
     results = {}
     references = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, options.jobs)) as pool:
@@ -251,7 +276,7 @@ def main():
         for job in concurrent.futures.as_completed(mutant_jobs):
             result = job.result()
             mutant = mutant_jobs[job]
-            if references[mutant.test].status != "passes":
+            if not is_proof(mutant.test) and references[mutant.test].status != "passes":
                 result.status = REFERENCE_FAILS
             results[mutant.id] = result
             print(f"{mutant.id:4} {mutant.test:28} {result.status:15} {result.seconds:6.1f} s  "
@@ -272,7 +297,7 @@ def main():
     failed = []
     for mutant in mutants:
         status = results[mutant.id].status
-        if status == KILLED:
+        if status in (KILLED, EQUIVALENT):
             continue
         if mutant.id in waivers and status in (SURVIVED, TIMED_OUT):
             print(f"{mutant.id} {status}, waived: {waivers[mutant.id]}")
@@ -285,8 +310,7 @@ def main():
           f" in {time.monotonic() - start:.0f} s, results in {summary}")
     if failed:
         print(f"mutants: not killed and not waived: {', '.join(failed)}")
-    killed = counts.get(KILLED, 0)
-    print(f"mutants: {killed} passed, {len(mutants) - killed} failed")
+    print(f"mutants: {len(mutants) - len(failed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 

@@ -1,0 +1,35 @@
+[options]
+
+[gold]
+read_slang -DSYNTHESIS -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_fifo.sv rtl/common/slh_ram_sp.sv rtl/core/slh_mem_port.sv dv/mutants/equiv/m27_mem_port.sv --top m27_mem_port -G Mutant=0 -G WriteDepth=2 -G VictimDepth=1
+prep -top m27_mem_port
+memory_map
+opt_clean
+
+[gate]
+read_slang -DSYNTHESIS -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_fifo.sv rtl/common/slh_ram_sp.sv rtl/core/slh_mem_port.sv dv/mutants/equiv/m27_mem_port.sv --top m27_mem_port -G Mutant=1 -G WriteDepth=2 -G VictimDepth=1
+prep -top m27_mem_port
+memory_map
+opt_clean
+
+# These nets carry the idle read value and may differ, so only the registers
+# and outputs behind them are compared
+[match *]
+gold-nomatch read
+gold-nomatch u_port.rd_i
+gold-nomatch u_port.check_*
+gold-nomatch u_port.wq_hit*
+gold-nomatch u_port.victim_hit
+gold-nomatch u_port.serve_start*
+gold-nomatch u_port.serve_from_check
+gold-nomatch u_port.queue_match
+
+[strategy simple]
+use sat
+depth 1
+timeout 10
+
+[strategy word]
+use sby
+depth 1
+engine smtbmc bitwuzla
