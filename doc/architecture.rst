@@ -197,8 +197,8 @@ Units and files
      - ``slh_regs``
      - APB register block, with the monitors and logs to come
    * - ``rtl/top``
-     - ``slh_hn_top``, ``slh_pool_top``
-     - The two top levels
+     - ``slh_hn_top``, ``slh_pool_top``, ``slh_home_core``
+     - The two top levels and the back end that both instantiate
    * - ``sw``
      - ``slh_regs.h``
      - Register header for software

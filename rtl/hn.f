@@ -36,4 +36,5 @@ rtl/core/slh_tracker.sv
 rtl/core/slh_snoop.sv
 rtl/core/slh_slc_data.sv
 rtl/core/slh_mem_port.sv
+rtl/top/slh_home_core.sv
 rtl/top/slh_hn_top.sv

@@ -45,6 +45,7 @@ TESTS = {
     "rtl/core/slh_slc_data.sv": "memory_random",
     "rtl/core/slh_mem_port.sv": "memory_random",
     "rtl/top/slh_hn_top.sv": "test_latency_random",
+    "rtl/top/slh_home_core.sv": "test_latency_random",
 }
 
 CONTROL_NAMES = re.compile(r"state|valid|ready|credit|ptr|head|tail|count|pending|busy")

@@ -79,7 +79,6 @@ module slh_hn_top
   `include "slh_assert.svh"
 
   localparam build_e Build = BuildHn;
-  localparam int unsigned VictimDepth = 4;
 
   // Reset
   // The register block and the cluster adapters take rst_ni as it comes,
@@ -274,20 +273,11 @@ module slh_hn_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic                            slot_spare;
   logic                            slot_reclaimed;
-  entry_mask_t                     txn_done;
-  requester_t    [ NumEntries-1:0] txn_requester;
-  stamp_t        [ NumEntries-1:0] txn_eligible;
-  stamp_t                          txn_finish;
-  logic                            filter_hit;
-  logic          [            2:0] snoops_sent;
-  logic                            back_inval;
   cluster_mask_t                   timeout_clusters;
   snoop_id_t                       timeout_id;
   line_addr_t                      timeout_line;
   logic          [NumClusters-1:0] late_valid;
   snoop_id_t     [NumClusters-1:0] late_id;
-  line_addr_t                      write_error_line;
-  line_addr_t                      read_error_line;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Admission
@@ -297,8 +287,6 @@ module slh_hn_top
   logic                            sched_valid;
   sched_t                          sched;
   stamp_t                          now;
-  logic                            adm_valid_tracker;
-  adm_t                            adm_tracker;
 
   slh_tdma #(
       .Build(Build)
@@ -324,143 +312,66 @@ module slh_hn_top
       .slot_reclaimed_o(slot_reclaimed)
   );
 
-  slh_region u_region (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .sched_valid_i(sched_valid),
-      .sched_i      (sched),
-      .regions_i    (cfg.regions),
-      .adm_valid_o  (adm_valid_tracker),
-      .adm_o        (adm_tracker)
-  );
+  // Back end
+  logic                         round_valid;
+  snp_round_t                   round;
+  logic       [NumClusters-1:0] snp_data_valid;
+  snp_data_t  [NumClusters-1:0] snp_data;
+  logic                         snp_done_valid;
+  snp_done_t                    snp_done;
 
-  // Tracker
-  logic                                        round_valid;
-  snp_round_t                                  round;
-  logic                      [NumClusters-1:0] snp_data_valid;
-  snp_data_t                 [NumClusters-1:0] snp_data;
-  logic                                        snp_done_valid;
-  snp_done_t                                   snp_done;
-  logic                                        lookup_req_valid;
-  slh_core_pkg::lookup_req_t                   lookup_req;
-  logic                                        lookup_req_ready;
-  logic                                        lookup_rsp_valid;
-  slh_core_pkg::lookup_rsp_t                   lookup_rsp;
-  logic                      [ NumEntries-1:0] pin_valid;
-  line_addr_t                [ NumEntries-1:0] pin_line;
-  slc_way_t                  [ NumEntries-1:0] pin_way;
-  logic                      [ NumEntries-1:0] bi_pin_valid;
-  line_addr_t                [ NumEntries-1:0] bi_pin_line;
-  slc_way_t                  [ NumEntries-1:0] bi_pin_way;
-  logic                      [ NumEntries-1:0] waiting;
-  line_addr_t                [ NumEntries-1:0] entry_line;
-  logic                                        slc_req_valid;
-  slc_data_req_t                               slc_req;
-  logic                                        slc_req_ready;
-  logic                                        slc_rsp_valid;
-  slc_data_rsp_t                               slc_rsp;
-  logic                                        mem_rd_valid;
-  mem_read_t                                   mem_rd;
-  logic                                        mem_rd_data_valid;
-  mem_read_data_t                              mem_rd_data;
-  logic                                        mem_wr_valid;
-  mem_write_t                                  mem_wr;
-  logic                                        mem_wr_ready;
-  logic                                        mem_wr_done_valid;
-  mem_write_done_t                             mem_wr_done;
-
-
-  slh_tracker #(
+  slh_home_core #(
       .Build        (Build),
       .SlcKib       (SlcKib),
       .FilterEntries(FilterEntries)
-  ) u_tracker (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .compack_timeout_i  (cfg.compack_timeout),
-      .now_i              (now),
-      .alloc_valid_i      (alloc_valid),
-      .alloc_entry_i      (alloc_entry),
-      .adm_valid_i        (adm_valid_tracker),
-      .adm_i              (adm_tracker),
-      .entry_busy_o       (entry_busy),
-      .port_rsp_valid_o   (port_rsp_valid),
-      .port_rsp_o         (port_rsp),
-      .port_dat_valid_o   (port_dat_valid),
-      .port_dat_o         (port_dat),
-      .buf_read_o         (buf_read),
-      .buf_index_o        (buf_index),
-      .buf_data_i         (buf_data),
-      .buf_strb_i         (buf_strb),
-      .buf_superseded_i   (buf_superseded),
-      .compack_valid_i    (compack_valid),
-      .compack_txn_id_i   (compack_txn_id),
-      .round_valid_o      (round_valid),
-      .round_o            (round),
-      .snp_data_valid_i   (snp_data_valid),
-      .snp_data_i         (snp_data),
-      .snp_done_valid_i   (snp_done_valid),
-      .snp_done_i         (snp_done),
-      .lookup_req_valid_o (lookup_req_valid),
-      .lookup_req_o       (lookup_req),
-      .lookup_req_ready_i (lookup_req_ready),
-      .lookup_rsp_valid_i (lookup_rsp_valid),
-      .lookup_rsp_i       (lookup_rsp),
-      .pin_valid_o        (pin_valid),
-      .pin_line_o         (pin_line),
-      .pin_way_o          (pin_way),
-      .bi_pin_valid_o     (bi_pin_valid),
-      .bi_pin_line_o      (bi_pin_line),
-      .bi_pin_way_o       (bi_pin_way),
-      .waiting_o          (waiting),
-      .entry_line_o       (entry_line),
-      .slc_req_valid_o    (slc_req_valid),
-      .slc_req_o          (slc_req),
-      .slc_req_ready_i    (slc_req_ready),
-      .slc_rsp_valid_i    (slc_rsp_valid),
-      .slc_rsp_i          (slc_rsp),
-      .mem_rd_valid_o     (mem_rd_valid),
-      .mem_rd_o           (mem_rd),
-      .mem_rd_data_valid_i(mem_rd_data_valid),
-      .mem_rd_data_i      (mem_rd_data),
-      .mem_wr_valid_o     (mem_wr_valid),
-      .mem_wr_o           (mem_wr),
-      .mem_wr_ready_i     (mem_wr_ready),
-      .mem_wr_done_valid_i(mem_wr_done_valid),
-      .mem_wr_done_i      (mem_wr_done),
-      .txn_done_o         (txn_done),
-      .txn_requester_o    (txn_requester),
-      .txn_eligible_o     (txn_eligible),
-      .txn_finish_o       (txn_finish),
-      .filter_hit_o       (filter_hit),
-      .snoops_sent_o      (snoops_sent),
-      .back_inval_o       (back_inval),
-      .compack_miss_o     (compack_miss)
-  );
-
-  // Lookup pipeline
-  slh_lookup #(
-      .Build        (Build),
-      .SlcKib       (SlcKib),
-      .FilterEntries(FilterEntries)
-  ) u_lookup (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .req_valid_i   (lookup_req_valid),
-      .req_i         (lookup_req),
-      .req_ready_o   (lookup_req_ready),
-      .rsp_valid_o   (lookup_rsp_valid),
-      .rsp_o         (lookup_rsp),
-      .pin_valid_i   (pin_valid),
-      .pin_line_i    (pin_line),
-      .pin_way_i     (pin_way),
-      .bi_pin_valid_i(bi_pin_valid),
-      .bi_pin_line_i (bi_pin_line),
-      .bi_pin_way_i  (bi_pin_way),
-      .waiting_i     (waiting),
-      .entry_line_i  (entry_line),
-      .locked_ways_i (cfg.locked_ways),
-      .init_done_o   (init_done)
+  ) u_core (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .regions_i         (cfg.regions),
+      .locked_ways_i     (cfg.locked_ways),
+      .compack_timeout_i (cfg.compack_timeout),
+      .now_i             (now),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_entry_i     (alloc_entry),
+      .sched_valid_i     (sched_valid),
+      .sched_i           (sched),
+      .entry_busy_o      (entry_busy),
+      .init_done_o       (init_done),
+      .port_rsp_valid_o  (port_rsp_valid),
+      .port_rsp_o        (port_rsp),
+      .port_dat_valid_o  (port_dat_valid),
+      .port_dat_o        (port_dat),
+      .buf_read_o        (buf_read),
+      .buf_index_o       (buf_index),
+      .buf_data_i        (buf_data),
+      .buf_strb_i        (buf_strb),
+      .buf_superseded_i  (buf_superseded),
+      .compack_valid_i   (compack_valid),
+      .compack_txn_id_i  (compack_txn_id),
+      .round_valid_o     (round_valid),
+      .round_o           (round),
+      .snp_data_valid_i  (snp_data_valid),
+      .snp_data_i        (snp_data),
+      .snp_done_valid_i  (snp_done_valid),
+      .snp_done_i        (snp_done),
+      .dram_aw_valid_o   (dram_aw_valid_o),
+      .dram_aw_ready_i   (dram_aw_ready_i),
+      .dram_aw_o         (dram_aw_o),
+      .dram_w_valid_o    (dram_w_valid_o),
+      .dram_w_ready_i    (dram_w_ready_i),
+      .dram_w_o          (dram_w_o),
+      .dram_b_valid_i    (dram_b_valid_i),
+      .dram_b_ready_o    (dram_b_ready_o),
+      .dram_b_i          (dram_b_i),
+      .dram_ar_valid_o   (dram_ar_valid_o),
+      .dram_ar_ready_i   (dram_ar_ready_i),
+      .dram_ar_o         (dram_ar_o),
+      .dram_r_valid_i    (dram_r_valid_i),
+      .dram_r_ready_o    (dram_r_ready_o),
+      .dram_r_i          (dram_r_i),
+      .compack_miss_o    (compack_miss),
+      .dram_write_error_o(dram_write_error),
+      .dram_read_error_o (dram_read_error)
   );
 
   // Snoop engine
@@ -488,79 +399,7 @@ module slh_hn_top
       .late_id_o         (late_id)
   );
 
-  // SLC data banks
-  logic                         victim_valid;
-  mem_write_t                   victim;
-  logic                         victim_ready;
-  // Buffer slots and the two read stages
-  logic       [VictimDepth+1:0] victim_line_valid;
-  line_addr_t [VictimDepth+1:0] victim_line;
-
-  slh_slc_data #(
-      .SlcKib     (SlcKib),
-      .VictimDepth(VictimDepth)
-  ) u_slc_data (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .req_valid_i        (slc_req_valid),
-      .req_i              (slc_req),
-      .req_ready_o        (slc_req_ready),
-      .rsp_valid_o        (slc_rsp_valid),
-      .rsp_o              (slc_rsp),
-      .victim_valid_o     (victim_valid),
-      .victim_o           (victim),
-      .victim_ready_i     (victim_ready),
-      .victim_line_valid_o(victim_line_valid),
-      .victim_line_o      (victim_line)
-  );
-
-  // Memory port
-  slh_mem_port #(
-      .VictimDepth(VictimDepth)
-  ) u_mem_port (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .rd_valid_i         (mem_rd_valid),
-      .rd_i               (mem_rd),
-      .rd_data_valid_o    (mem_rd_data_valid),
-      .rd_data_o          (mem_rd_data),
-      .wr_valid_i         (mem_wr_valid),
-      .wr_i               (mem_wr),
-      .wr_ready_o         (mem_wr_ready),
-      .victim_valid_i     (victim_valid),
-      .victim_i           (victim),
-      .victim_ready_o     (victim_ready),
-      .wr_done_valid_o    (mem_wr_done_valid),
-      .wr_done_o          (mem_wr_done),
-      .victim_line_valid_i(victim_line_valid),
-      .victim_line_i      (victim_line),
-      .dram_aw_valid_o    (dram_aw_valid_o),
-      .dram_aw_ready_i    (dram_aw_ready_i),
-      .dram_aw_o          (dram_aw_o),
-      .dram_w_valid_o     (dram_w_valid_o),
-      .dram_w_ready_i     (dram_w_ready_i),
-      .dram_w_o           (dram_w_o),
-      .dram_b_valid_i     (dram_b_valid_i),
-      .dram_b_ready_o     (dram_b_ready_o),
-      .dram_b_i           (dram_b_i),
-      .dram_ar_valid_o    (dram_ar_valid_o),
-      .dram_ar_ready_i    (dram_ar_ready_i),
-      .dram_ar_o          (dram_ar_o),
-      .dram_r_valid_i     (dram_r_valid_i),
-      .dram_r_ready_o     (dram_r_ready_o),
-      .dram_r_i           (dram_r_i),
-      .write_error_o      (dram_write_error),
-      .write_error_line_o (write_error_line),
-      .read_error_o       (dram_read_error),
-      .read_error_line_o  (read_error_line)
-  );
-
   // Checks
-  `SLH_ASSERT(nothing_admitted_before_init, !init_done |-> !alloc_valid, clk_i, rst_n)
-  `SLH_ASSERT(
-      no_maintenance_response,
-      !port_rsp_valid[MaintRequester] && !port_dat_valid[MaintRequester] && !buf_read[MaintRequester],
-      clk_i, rst_n)
   `SLH_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_n)
 
 endmodule
