@@ -1,5 +1,7 @@
 // Testbench top of slh_hn_top with flat signals for the Python agents
 
+`include "slh_assert.svh"
+
 `define TB_CLUSTER_SIGNALS(n) \
   logic         c``n``_req_valid; \
   logic [3:0]   c``n``_req_opcode; \
@@ -229,6 +231,10 @@ module tb_hn
   logic [NumClusters*WatchLines*StateBits-1:0] tb_line_state;
   logic                                        tb_state_check;
   int unsigned                                 tb_error_count;
+
+  // Line address of each watched slot, and the slots in a shareable region
+  logic [WatchLines*LineAddrWidth-1:0]         tb_line_addr;
+  logic [WatchLines-1:0]                       tb_line_tracked;
 
   // Per-cycle activity in one read: for cluster c, bits 5c to 5c+4 are the
   // request credit, write-back credit, snoop, response and data valids
@@ -532,5 +538,113 @@ module tb_hn
     `TB_CHECK(single_writer, tb_state_check && unique_count != 0 |-> valid_count == 1)
     `TB_CHECK(one_dirty_owner, tb_state_check |-> dirty_count <= 1)
   end
+
+`ifdef SLH_ASSERTS_ON
+  // Snoop filter presence covers every copy of a tracked line
+`define TB_LOOKUP u_dut.u_core.u_lookup
+
+  localparam int unsigned FilterSets = filter_sets(FilterEntries);
+  localparam int unsigned FilterSetWidth = $clog2(FilterSets);
+  localparam int unsigned FilterTagWidth = LineAddrWidth - FilterSetWidth;
+  localparam int unsigned OwnerWidth = $clog2(NumClusters);
+
+  typedef struct packed {
+    logic                      valid;
+    logic [FilterTagWidth-1:0] tag;
+    cluster_mask_t             presence;
+    logic                      owner_valid;
+    logic [OwnerWidth-1:0]     owner;
+  } filter_row_way_t;
+
+  typedef struct packed {
+    filter_row_way_t [FilterWays-1:0] ways;
+    logic [FilterWayWidth-1:0]        next_victim;
+  } filter_row_t;
+
+  // Line of every open snoop, to match the snoop answers
+  line_addr_t snoop_line_q[NumClusters][2**SnoopIdWidth];
+  logic       [NumClusters-1:0] answer_valid;
+  line_addr_t [NumClusters-1:0] answer_line;
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NumClusters; c++) begin
+      if (home_snp_valid[c]) begin
+        snoop_line_q[c][home_snp[c].id] <= home_snp[c].line;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumClusters; c++) begin
+      answer_valid[c] = cluster_rsp_valid[c] && cluster_rsp[c].kind == ClusterRspSnoop;
+      answer_line[c]  = snoop_line_q[c][cluster_rsp[c].id[SnoopIdWidth-1:0]];
+    end
+  end
+
+  for (genvar slot = 0; slot < WatchLines; slot++) begin : gen_filter_checks
+    line_addr_t    line;
+    filter_row_t   row;
+    cluster_mask_t present;
+    cluster_mask_t held;
+    cluster_mask_t snooped;
+    cluster_mask_t answered;
+    cluster_mask_t excused;
+    cluster_mask_t awaiting_q;
+
+    assign line = tb_line_addr[LineAddrWidth*slot+:LineAddrWidth];
+
+    // The store writes its reference copy at the same edge that raises the
+    // lookup response, so the row and the response below belong to one cycle.
+    always_comb begin
+      row     = filter_row_t'(`TB_LOOKUP.gen_filter.u_filter.u_store.reference_q[
+          line[FilterSetWidth-1:0]]);
+      present = '0;
+      for (int way = 0; way < FilterWays; way++) begin
+        if (row.ways[way].valid && row.ways[way].tag == line[LineAddrWidth-1:FilterSetWidth]) begin
+          present = row.ways[way].presence;
+        end
+      end
+      for (int c = 0; c < NumClusters; c++) begin
+        held[c] = tb_line_state[StateBits*(c*WatchLines+slot)+:StateBits] != StateI;
+      end
+    end
+
+    // A lookup drops the clusters it snoops or back-invalidates before the
+    // snoop goes out, and a back-invalidation can wait behind a grant still on
+    // its way. Such a copy is excused until the cluster answers a snoop of the
+    // line without it, or until the filter takes it back after a snoop timeout.
+    // An answer that keeps the copy can belong to an older SnpShared.
+    always_comb begin
+      snooped  = '0;
+      answered = '0;
+      if (`TB_LOOKUP.rsp_valid_o && !`TB_LOOKUP.rsp_o.retry) begin
+        if (`TB_LOOKUP.rsp_o.snoop_valid && `TB_LOOKUP.rsp_o.line == line) begin
+          snooped |= `TB_LOOKUP.rsp_o.snoop_targets;
+        end
+        if (`TB_LOOKUP.rsp_o.back_inval_valid && `TB_LOOKUP.rsp_o.back_inval_line == line) begin
+          snooped |= `TB_LOOKUP.rsp_o.back_inval_targets;
+        end
+      end
+      for (int c = 0; c < NumClusters; c++) begin
+        answered[c] = answer_valid[c] && answer_line[c] == line;
+      end
+    end
+
+    assign excused = snooped | awaiting_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        awaiting_q <= '0;
+      end else begin
+        awaiting_q <= excused & ~(answered & ~held) & ~present;
+      end
+    end
+
+    `TB_CHECK(filter_covers_copies, tb_state_check && tb_line_tracked[slot] |->
+        (held & ~excused & ~present) == '0)
+  end
+
+`undef TB_LOOKUP
+`endif
 
 endmodule

@@ -23,6 +23,7 @@ SEED_STRIDE = 7919
 # after reset are covered by a test of their own.
 GRANT_DELAY = 4
 STATE_BITS = 3
+LINE_ADDR_BITS = 34
 
 
 class TestbenchError(AssertionError):
@@ -105,6 +106,9 @@ class Env:
         self.watch = {}
         self.state_vector = 0
         self.state_written = None
+        self.address_vector = 0
+        self.tracked_vector = 0
+        self.watch_written = None
         self.snoop_listeners = []
         self.response_listeners = []
         self.request_listeners = []
@@ -125,6 +129,8 @@ class Env:
         self.dut.rst_ni.value = 0
         self.dut.tb_state_check.value = 0
         self.dut.tb_line_state.value = 0
+        self.dut.tb_line_addr.value = 0
+        self.dut.tb_line_tracked.value = 0
         cocotb.start_soon(Clock(self.clock, CLOCK_NS, unit="ns").start())
         self.ports = [IoPort(self, index) for index in range(NUM_IO_PORTS)]
         self.regs = Registers(self, self.seed)
@@ -210,6 +216,10 @@ class Env:
             if self.state_written != self.state_vector:
                 dut.tb_line_state.value = self.state_vector
                 self.state_written = self.state_vector
+            if self.watch_written != (self.address_vector, self.tracked_vector):
+                dut.tb_line_addr.value = self.address_vector
+                dut.tb_line_tracked.value = self.tracked_vector
+                self.watch_written = (self.address_vector, self.tracked_vector)
 
     def deviation(self, message):
         """A departure from the specification that leaves the line coherent.
@@ -229,9 +239,17 @@ class Env:
     # Events from the agents
 
     def watch_lines(self, lines):
+        """Publish up to WATCH_LINES lines for the line checks of tb_hn. The
+        filter check takes only lines that a shareable region held when they
+        were first watched."""
         for line in lines:
             if line not in self.watch and len(self.watch) < WATCH_LINES:
-                self.watch[line] = len(self.watch)
+                slot = len(self.watch)
+                self.watch[line] = slot
+                self.address_vector |= line << (LINE_ADDR_BITS * slot)
+                _, region = self.model.region_for(line)
+                if region is not None and region.shareable:
+                    self.tracked_vector |= 1 << slot
 
     def state_changed(self, cluster, line):
         states = [agent.cache.state(line) for agent in self.clusters]
