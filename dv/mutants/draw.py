@@ -40,6 +40,12 @@ TESTS = {
     "rtl/core/slh_tracker_decide.sv": "test_cluster_requests",
     "rtl/core/slh_tracker_reply.sv": "test_cluster_requests",
     "rtl/core/slh_tracker_entry.sv": "test_latency_random",
+    "rtl/core/slh_tracker_entry_sources.sv": "test_latency_random",
+    "rtl/core/slh_tracker_entry_back_inval.sv": "test_latency_random",
+    "rtl/core/slh_tracker_entry_outcome.sv": "test_latency_random",
+    "rtl/core/slh_tracker_entry_requests.sv": "test_latency_random",
+    "rtl/core/slh_tracker_entry_data.sv": "test_latency_random",
+    "rtl/core/slh_tracker_entry_response.sv": "test_latency_random",
     "rtl/core/slh_tracker.sv": "test_latency_random",
     "rtl/core/slh_snoop.sv": "test_latency_random",
     "rtl/core/slh_slc_data.sv": "memory_random",
@@ -397,6 +403,11 @@ def main():
         print(f"control {len(candidates['control'])}, data {len(candidates['data'])}",
               file=sys.stderr)
         return 0
+
+    unmapped = sorted({row[0] for rows in candidates.values() for row in rows} - set(TESTS))
+    if unmapped:
+        print(f"no catching test for {', '.join(unmapped)}: add them to TESTS", file=sys.stderr)
+        return 1
 
     table = read_table()
     if table and not options.add:
