@@ -177,8 +177,7 @@ Units and files
      - ``slh_assert.svh``
      - Assertion macros used by every module
    * - ``rtl/common``
-     - ``slh_rst_sync``, ``slh_ram_sp``, ``slh_fifo``, ``slh_rr_arb``,
-       ``slh_credit_counter``
+     - ``slh_rst_sync``, ``slh_ram_sp``, ``slh_fifo``, ``slh_rr_arb``
      - Reset synchronizer, RAM wrapper and small primitives
    * - ``rtl/port``
      - ``slh_cluster_port``, ``slh_io_port``

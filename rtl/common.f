@@ -3,5 +3,4 @@ rtl/pkg/slh_pkg.sv
 rtl/common/slh_rst_sync.sv
 rtl/common/slh_fifo.sv
 rtl/common/slh_rr_arb.sv
-rtl/common/slh_credit_counter.sv
 rtl/common/slh_ram_sp.sv

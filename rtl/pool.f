@@ -7,7 +7,6 @@ rtl/port/slh_io_pkg.sv
 rtl/common/slh_rst_sync.sv
 rtl/common/slh_fifo.sv
 rtl/common/slh_rr_arb.sv
-rtl/common/slh_credit_counter.sv
 rtl/common/slh_ram_sp.sv
 rtl/port/slh_io_wdata.sv
 rtl/port/slh_io_rdata.sv
