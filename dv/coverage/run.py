@@ -548,7 +548,8 @@ def report(root, data_files, outcomes, timing):
     print(summary.read_text(), end="")
     print(f"coverage: summary in {shown(summary)}, annotated sources in {shown(annotated)}")
     if under:
-        print(f"coverage: {len(under)} units under {TARGET:.0f}%, which does not fail the target yet")
+        print(f"coverage: {len(under)} units under {TARGET:.0f}% of lines or branches")
+    return under
 
 
 def main():
@@ -633,7 +634,8 @@ def main():
         print("coverage: no test left coverage data", file=sys.stderr)
         return 1
     try:
-        report(root, sorted(data_files), sorted(outcomes, key=lambda o: o.test.name), timing)
+        if report(root, sorted(data_files), sorted(outcomes, key=lambda o: o.test.name), timing):
+            status = 1
     except (ReportError, subprocess.CalledProcessError) as error:
         print(f"coverage: {error}", file=sys.stderr)
         status = 1
