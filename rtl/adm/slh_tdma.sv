@@ -317,6 +317,10 @@ module slh_tdma
   `SLH_ASSERT(reclaimed_uses_reserved_or_pool, reclaim |-> (alloc_onehot & ~(reserved_entries(
                                                Build, winner) | PoolEntries)) == '0)
   `SLH_ASSERT(swap_at_frame_end, swap_done_o |-> frame_end)
+  `SLH_ASSERT(table_changes_at_frame_end, !$stable(active_q) |-> $past(frame_end))
+  `SLH_ASSERT(one_admission_per_slot, alloc_valid_o |=> !alloc_valid_o [* (SlotCycles - 1)])
+  `SLH_ASSERT(reclaim_for_unready_owner, alloc_valid_o |-> reclaim == !owner_ready)
+  `SLH_ASSERT(reclaim_to_eligible, reclaim |-> (grant & ~reclaim_eligible) == '0)
   `SLH_ASSERT_KNOWN(adm_valid_known, adm_valid_i)
   `SLH_ASSERT_KNOWN(entry_busy_known, entry_busy_i)
   `SLH_ASSERT_KNOWN(swap_pending_known, swap_pending_i)

@@ -556,4 +556,15 @@ module slh_mem_port
                         (dram_ar_o))
   `SLH_ASSERT(WStable, dram_w_valid_o && !dram_w_ready_i |=> dram_w_valid_o && $stable(dram_w_o))
 
+  // Writes leave in queue order: AW and W only for queued lines, W behind its
+  // own AW, and B only for the oldest line, once its W burst is out
+  `SLH_ASSERT(AwForQueuedLine, dram_aw_valid_o |-> wq_valid_q[wq_aw_q])
+  `SLH_ASSERT(WBehindItsAw,
+              dram_w_valid_o |-> wq_valid_q[wq_w_q] && (32'(wq_unsent_aw_q) < 32'(wq_unsent_w_q)))
+  `SLH_ASSERT(BForOldestSentLine,
+              b_fire |-> wq_valid_q[wq_head_q] && (32'(wq_unsent_w_q) < 32'(wq_count_q)))
+
+  // A read that finds its line queued never goes to DRAM from that check
+  `SLH_ASSERT(QueuedLineNotRead, check_valid && wq_hit |=> !read_in_flight[$past(check_entry)])
+
 endmodule

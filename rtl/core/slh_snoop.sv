@@ -364,6 +364,33 @@ module slh_snoop
       report_valid && complete[report_id] |-> data_expected_q[report_id] || (beats_q[report_id] == '0))
   `SLH_ASSERT(AtMostFullLine, report_valid |-> beats_q[report_id] <= FullLine)
 
+  // A counted beat reaches the tracker unless its round reports in that cycle
+  for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster_checks
+    `SLH_ASSERT(CountedBeatForwarded,
+                dat_snoop[c] && !quarantine_q[c][dat_id[c]] && active_q[dat_id[c]] &&
+                !reported_q[dat_id[c]] && finish[dat_id[c]] |->
+                report_valid && (report_id == dat_id[c]))
+
+    // Quarantine ends once the late answer and its beats are in
+    for (genvar r = 0; r < NumRounds; r++) begin : gen_pair_checks
+      `SLH_ASSERT(QuarantineClears,
+                  quarantine_q[c][r] && late_rsp_seen_q[c][r] &&
+                  (!late_data_q[c][r] || (late_beats_q[c][r] == FullLine)) |=> !quarantine_q[c][r])
+      `SLH_ASSERT(LateBeatsWithinLine, late_beats_q[c][r] <= FullLine)
+    end
+  end
+
+  // Every round is reported within the contract, one cycle later for each
+  // round ahead of it, and is done once per opening
+  for (genvar r = 0; r < NumRounds; r++) begin : gen_round_checks
+    `SLH_ASSERT(RoundReportedInTime,
+                active_q[r] && !reported_q[r] |-> 10'(timer_q[r]) < 10'(expiry) + 10'(NumRounds))
+    `SLH_ASSERT(OneDonePerRound,
+                done_valid_o && ({done_o.entry, done_o.back_inval} == snoop_id_t'(r)) |=>
+                !(done_valid_o && ({done_o.entry, done_o.back_inval} == snoop_id_t'(r)))
+                until (round_valid_i && (new_id == snoop_id_t'(r))))
+  end
+
   // Quarantined pairs always end once the late answer is in
   `SLH_COVER(QuarantineEntered, report_valid && (report_late != '0))
 

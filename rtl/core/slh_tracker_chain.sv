@@ -186,6 +186,19 @@ module slh_tracker_chain
       AdmittedEntryHoldsNothing,
       adm_valid_i |-> !own_claim_i[adm_entry_i] && !bi_claim_i[adm_entry_i] && !sv_claim_i[adm_entry_i])
   `SLH_ASSERT(AnswerFromLiveEntry, answer_valid_i |-> own_claim_i[answer_entry_i])
+  `SLH_ASSERT(PassedEntryReleased, (own_claim_i & passed_i & ~released_o) == '0)
+
+  // An entry admitted behind a live claim on its line waits for it
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_order_ahead
+    for (genvar f = 0; f < NumEntries; f++) begin : gen_order_behind
+      if (e != f) begin : gen_pair
+        `SLH_ASSERT(ReleasedInAdmissionOrder,
+                    adm_valid_i && (adm_entry_i == entry_t'(f)) && adm_hit_own[e] |=>
+                    !released_o[f] until !own_claim_i[e])
+      end
+    end
+  end
+
   `SLH_COVER(EntryChained, adm_valid_i && (adm_hit_own != '0))
   `SLH_COVER(EntryBehindBackInval, new_bi && ((bi_hit_own & ~passed_i) != '0))
 
