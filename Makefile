@@ -110,6 +110,38 @@ coverage:
 	$(PYTHON) dv/coverage/run.py --list $(TEST_LIST) --build-dir $(BUILD_DIR)/coverage \
 	  --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS))
 
+# Formal proofs: every task of every formal/*/*.sby, $(JOBS) at a time, each in
+# $(BUILD_DIR)/formal/<file>_<task>. A task other than PASS fails the target. TMPDIR
+# is kept short because ABC can hang on a long one.
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	@for file in formal/*/*.sby; do \
+	  sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;s/[ :].*//;p}' $$file | sed "s@^@$$file @"; \
+	done > $(BUILD_DIR)/formal/tasks.txt
+	@out=$(abspath $(BUILD_DIR))/formal; \
+	TMPDIR=/tmp xargs -P $(JOBS) -L 1 sh -c \
+	  'name=$$(basename $$0 .sby)_$$1; cd $$(dirname $$0) && \
+	   sby -f -d '$$out'/$$name $$(basename $$0) $$1 > '$$out'/$$name.log 2>&1; true' \
+	  < $(BUILD_DIR)/formal/tasks.txt
+	@failed=0; \
+	while read file task; do \
+	  name=$$(basename $$file .sby)_$$task; dir=$(BUILD_DIR)/formal/$$name; \
+	  status=ERROR; code=; seconds=?; \
+	  [ -f $$dir/status ] && read status code seconds < $$dir/status; \
+	  mode=$$(sed -n 's/^mode //p' $$dir/config.sby 2>/dev/null); \
+	  depth=$$(sed -n 's/^depth //p' $$dir/config.sby 2>/dev/null); \
+	  case "$$mode" in \
+	    bmc) kind="bounded to depth $${depth:-20}";; \
+	    cover) kind="cover, depth $${depth:-20}";; \
+	    *) kind=unbounded;; \
+	  esac; \
+	  echo "formal $$name: $$status ($$kind, $$seconds s), log in $$dir.log"; \
+	  grep -E 'failed assertion|unreached cover|ERROR' $$dir.log | sed 's/^.*summary: */  /' | sort -u || true; \
+	  [ "$$status" = PASS ] || failed=1; \
+	done < $(BUILD_DIR)/formal/tasks.txt; \
+	exit $$failed
+
 # Mutant check: every row of dv/mutants/table.tsv, or MUTANTS=id,id, each on
 # its own copy of the RTL under $(BUILD_DIR)/mutants (MUTANTS_COMMIT=rev copies
 # a commit instead of the work tree)
