@@ -293,7 +293,7 @@ module slh_snoop
     end else begin
       for (int c = 0; c < NumClusters; c++) begin
         data_valid_o[c] <= dat_snoop[c] && !quarantine_q[c][dat_id[c]] && active_q[dat_id[c]] &&
-            !reported_q[dat_id[c]] && !finish[dat_id[c]];
+            !reported_q[dat_id[c]] && !(report_valid && (report_id == dat_id[c]));
         data_o[c].entry <= dat_id[c][SnoopIdWidth-1:1];
         data_o[c].back_inval <= dat_id[c][0];
         data_o[c].pass_dirty <= pass_dirty_q[dat_id[c]] ||
@@ -364,12 +364,13 @@ module slh_snoop
       report_valid && complete[report_id] |-> data_expected_q[report_id] || (beats_q[report_id] == '0))
   `SLH_ASSERT(AtMostFullLine, report_valid |-> beats_q[report_id] <= FullLine)
 
-  // A counted beat reaches the tracker unless its round reports in that cycle
+  // A counted beat reaches the tracker unless its round reports in that cycle.
+  // A round that finished but waits behind another report still takes beats.
   for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster_checks
     `SLH_ASSERT(CountedBeatForwarded,
                 dat_snoop[c] && !quarantine_q[c][dat_id[c]] && active_q[dat_id[c]] &&
-                !reported_q[dat_id[c]] && finish[dat_id[c]] |->
-                report_valid && (report_id == dat_id[c]))
+                !reported_q[dat_id[c]] && !(report_valid && (report_id == dat_id[c])) |=>
+                data_valid_o[c])
 
     // Quarantine ends once the late answer and its beats are in
     for (genvar r = 0; r < NumRounds; r++) begin : gen_pair_checks
