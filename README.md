@@ -28,8 +28,6 @@ units.
   register map and reset, enough to verify from
 - `doc/latency.rst`: the latency bound, term by term, and the measured maxima
 - `doc/design_review.rst`: the faults found in the plan and their tests
-- `doc/protocol_models.rst`: the Murphi models of the protocol and the lookup
-  pipeline
 - `sw/slh_regs.h`: register header for software
 - `tools/README.rst`: tool versions and which tool runs each step
 
@@ -74,7 +72,7 @@ environment and runs the command. `make test TESTS=name,...` runs a subset of
 | `coverage` | the hn top-level tests under Verilator, line and branch coverage of every unit, 90% required | yes |
 | `formal` | SymbiYosys proofs of the snoop engine, scheduler, memory port and tracker chains | yes |
 | `mutants` | 30 one-line faults (deliberate test bugs, in copies) against their catching tests | 29 rows (see below) |
-| `model` | the Murphi models (needs the `rumur` package) | no |
+| `model` | the Murphi models in `model/` (needs the `rumur` package) | no |
 
 CI (`.ci/run`) runs every mutant row that a simulation judges. Row m27 is
 judged by an equivalence proof that takes about 15 minutes, and runs with the
@@ -95,6 +93,8 @@ plain `make mutants`.
 
 ## Known issues
 
+- The Murphi models of the message protocol and of the lookup pipeline are
+  not in the repository yet, so `make model` fails with no model to run.
 - The maintenance engine (range CMOs and SLC clean by region or partition)
   is not built. Requester 8 never requests, so its slot is always reclaimed.
 - The monitor, log and maintenance registers are reserved and read as zero.
