@@ -1,0 +1,443 @@
+Protocol models
+===============
+
+We check the coherence protocol with two Murphi models in ``model/``.
+``protocol.m`` follows the messages between three clusters and the home for
+two lines, and an unexpected message is an error there. ``pipeline.m``
+follows the tracker and the lookup pipeline cycle by cycle, with the filter
+and SLC tag sets that the pipeline reads in one cycle and writes two cycles
+later. Both check ownership, data, order and progress. Every counterexample
+they produced while we built them is listed below with the rule we adopted
+and the directed test it becomes.
+
+``make model`` runs both. It turns each model into C with rumur (the Debian
+package ``rumur``), compiles it with ``gcc -O2 -mcx16`` and runs the
+checker with a limit of five minutes. The checker runs one thread per
+hardware thread and exits with 1 on any error, including a ``cover`` that
+is never reached.
+
+.. list-table:: Results of ``make model``
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - States
+     - Rules fired
+     - Time, 8 cores
+     - CPU time
+   * - ``protocol.m``
+     - 3 clusters, 2 lines, 1 filter entry, 2 requests in flight
+     - 4,091,207
+     - 16,794,595
+     - 57 s
+     - 7.5 min
+   * - ``pipeline.m``
+     - 3 tracker entries, 3 lines, 2 clusters, 2 filter ways, 2 SLC ways
+     - 875,815
+     - 2,810,918
+     - 21 s
+     - 2.8 min
+
+The times were taken on the 8-core development machine with light load
+from other jobs. On a 2-core machine ``protocol.m`` takes about 4 minutes
+(237 s when built for two threads), which leaves little margin, so any
+growth of that model has to be paid for by a cut elsewhere.
+
+Message model
+-------------
+
+Three clusters share two lines, L0 and L1. Each cluster holds each line in
+UD, SD, UC, SC, UCE or I. The home keeps one filter entry (presence vector
+and optional owner), so a cluster read that allocates one line evicts the
+other line's entry and back-invalidates it. The SLC and DRAM are one value
+per line, which we call memory here. The tracker keeps one active
+transaction per line and a chain of waiting ones in admission order.
+
+Each cluster has its own channels, ordered within a channel and unordered
+between channels: snoops to the cluster, responses and data to the
+cluster, snoop responses and CompAck from the cluster, and write-back and
+snoop data from the cluster. The port adapter holds the write-back line
+buffer. A request without data is admitted as it is sent, because the
+admission order between clusters is free anyway. A WriteBackFull or
+WriteCleanFull is admitted once its data has reached the buffer. Two
+messages of different lines commute at the home, so the model lets a
+message overtake any message of another line in its channel and keeps
+order only within a line. This removes states and no ordering that can
+change an outcome.
+
+The clusters issue ReadShared and ReadUnique from I, CleanUnique from SC
+or SD, MakeUnique from I, WriteBackFull and WriteCleanFull from SD or UD,
+Evict from UC or SC, and CleanShared from SC. A CleanUnique whose requester
+is no longer present is served as a ReadUnique. A clean copy (UC, SC, UCE)
+can be dropped without a message, and UC, UCE or UD can be written by a
+full-line store, which makes the line UD. The snoop answers follow the
+table in the Interface document, section "Snoops and snoop responses".
+
+Data is a flag on every copy of a line that says whether it holds the
+latest value. Copies sit in clusters, in the port buffer, in messages, in
+the active transaction and in memory. A store sets the writer's flag and
+clears every other one, so a stale read, a lost write or a CoRR or CoWW
+violation shows up as a cleared flag where the checks below look. Idle
+fields are undefined, so that states which differ only in them are one
+state.
+
+The model checks in every state that
+
+* a UD, UC or UCE copy is the only copy, and at most one copy is dirty;
+* every copy is present in the filter, or is the target of a snoop still
+  open or of a back-invalidation still queued;
+* every UD, SD, UC or UCE copy is the recorded owner, or such a target;
+* every readable copy holds the latest value;
+* memory holds the latest value, or a dirty copy, a live buffered
+  write-back, or dirty data in flight does;
+* every outstanding request is queued, active or answered, and every
+  response the home waits for is on its way.
+
+Any message that its receiver does not expect in its state is an error,
+for example a dataless unique grant to a cluster in I or a snoop that
+overtakes a grant. The checker also reports a deadlock, a state from which
+every rule leads back to the same state. Eight ``cover`` properties make sure the
+run reaches the races this model is for, among them a write-back
+superseded by SnpUnique or SnpCleanInvalid, a SnpShared that meets a live
+write-back, a snoop response held for write data, and a back-invalidation
+or CleanShared that invalidates a cluster whose CleanUnique is queued.
+
+To stay within five minutes, each cluster has at most one request in
+flight and the system at most two. A back-invalidation can still run beside
+both. An earlier version of the model with three requests in flight
+passed 8 million states without finishing in five minutes. We also ran a
+rumur liveness property ("every transaction completes") with one request
+in flight, and it passed (227,353 states, 20 s). At two requests in flight
+rumur's liveness proof did not finish in five minutes, so the check above
+that nothing anyone waits for is lost takes its place.
+
+``protocol.m`` leaves out
+
+* a third request in flight, and two requests from one cluster;
+* MakeUnique from SC and CleanShared from I, which the home serves exactly
+  as MakeUnique from I with stale presence and CleanShared from SC;
+* ReadUnique from SC, clean to outer cache, clean to physical storage,
+  CleanInvalid and MakeInvalid;
+* the AXI ports, non-snoopable accesses and private regions;
+* snoop and CompAck timeouts, error responses and DRAM errors;
+* the SLC as a level of its own (victims, the victim buffer and the memory
+  write queue);
+* the victim rule of the filter (a line with a waiting transaction is never
+  the victim). With one entry the model may evict any line, which covers
+  more cases than the design allows;
+* timing, which ``pipeline.m`` covers.
+
+Pipeline model
+--------------
+
+Three tracker entries serve two clusters and three lines, L0, L1 and L2,
+that all map to one filter set of two ways and one SLC set of two ways. One
+``rule`` is one clock cycle, and every decision in it is taken from the
+registers as they stand at the start of the cycle.
+
+A cycle can admit one request (ReadShared, which allocates, or a
+WriteBack, which removes presence) and complete one item (an entry that
+finishes with its line, or a back-invalidation that finishes). The
+admission compare matches the line of every live entry and the victim line
+of every back-invalidation still running, and a new entry joins the tail of
+that line's chain. Released entries enter stage 0 one per cycle, oldest
+first. Stage 0 reads the filter set and the SLC tag set, stage 1 holds the
+registered outputs, and stage 2 compares, chooses victims and writes both
+sets at the end of the cycle. That write is forwarded into the lookups in
+stage 1 and stage 0, so each reaches stage 2 with the current set.
+
+A filter victim is the first invalid way, else the first way in replacement
+order whose line has no waiting entry. Its presence vector goes to the
+allocating entry, which back-invalidates the line behind the entry on that
+line that has passed lookup. Every entry on the victim line that has not
+passed lookup is sent back to wait behind it. An SLC way is pinned from the
+lookup of an entry that reads or writes it until that entry finishes with
+its line. A pinned way is never a victim, and a lookup that finds no free
+way does not allocate. An entry holds its line for any number of cycles,
+standing for its snoops, response and CompAck.
+
+The model checks that
+
+* at stage 2 the forwarded set equals the array, so no lookup acts on an
+  old set;
+* at stage 2 the entry waits for nothing, no other entry on its line has
+  passed lookup, no older entry on its line is still behind it, and no
+  back-invalidation of its line is still running;
+* a line is never in two filter ways or two SLC ways;
+* every copy a cluster holds is present in the filter or is a target of a
+  running back-invalidation;
+* an entry or back-invalidation writes the SLC only into a way that still
+  holds its line;
+* a victim way always exists, and no transaction meets two
+  back-invalidations;
+* every waiting entry hangs from a live item on its line whose chain ends
+  in an item that can move, so nothing waits for ever.
+
+A liveness property ("every entry retires") also passes, in 2.5 minutes,
+so it is run by hand and not by ``make model``. Seven ``cover`` properties
+confirm that the run reaches the cases this model is for, among them a
+back-invalidation waiting behind an entry, an older entry sent back behind
+one, a victim chosen around a line with a waiting entry, an SLC way pinned
+for a back-invalidation, a lookup with no SLC way to fill, and three
+lookups in the pipeline at once.
+
+``pipeline.m`` leaves out
+
+* ReadUnique, whose filter write differs only in the presence vector it
+  writes;
+* the messages and data, which ``protocol.m`` covers;
+* a rotating replacement order. Way 0 is tried first, and the three lines
+  are symmetric, so any line can still be the victim;
+* more sets and banks, locked ways and region masks, and the victim buffer;
+* errors, timeouts and maintenance;
+* more than one completion in a cycle.
+
+It admits a request in any cycle, while the scheduler admits one every 8
+cycles, so it tries more timings than the design can produce.
+
+Rules the models settle
+-----------------------
+
+The models pass with the rules below built in, and the RTL must follow
+them. Rules 1 to 12 come from ``protocol.m`` and rules 13 to 20 from
+``pipeline.m``. The Interface document carries the ones visible at the
+ports.
+
+Cluster protocol:
+
+1. The port checks a snoop response without data against every write-back
+   of that line it still holds from that cluster, including one whose data
+   beats are still arriving, when the response arrives and not when the
+   snoop passes (PM-2).
+2. Such a response waits in the port until all four write-back beats are
+   in the buffer (PM-3).
+3. A cluster sends its write-back request no later than a snoop response
+   that answers a snoop of that line without data.
+4. An invalidating snoop that meets a write-back takes the buffered line
+   as dirty data and supersedes the write-back. The write-back later
+   completes with state I, writes nothing and changes no filter state. A
+   SnpShared gets a clean copy, and the write-back stays live.
+5. While a write-back of a line is in flight, its cluster answers every
+   snoop of that line without data and does not store to the line (PM-1).
+6. A WriteCleanFull response can only lower the cluster's state. The
+   cluster keeps the lower of its current state and the granted one, with
+   I below SC below UC (PM-8).
+7. A cluster keeps its copy of a line while its CleanUnique for the line is
+   in flight, and only a snoop can take it (PM-7).
+8. Dirty data returned to a MakeUnique is written into the SLC (PM-4), and
+   a cluster that holds SD or UD never issues MakeUnique (PM-5).
+9. A clean operation sends SnpCleanInvalid to the owner when the owner is
+   not the requester, and every invalidated cluster loses its presence bit
+   (PM-6).
+10. WriteBackFull and Evict remove the requester and clear the owner only
+    when it is the requester. WriteCleanFull leaves the filter unchanged.
+11. A unique grant leaves only after every snoop of the transaction is
+    answered. The cluster acknowledges every ReadShared, ReadUnique,
+    CleanUnique and MakeUnique response with CompAck, and the home sends
+    it no snoop of that line before the CompAck arrives.
+12. CleanUnique from a present requester is granted UD when the filter
+    records the requester as owner, else UC. A cluster that holds SD is
+    always the recorded owner.
+
+Tracker and lookup pipeline:
+
+13. The stage 2 write of the filter and SLC tag set is forwarded to the
+    lookups in stage 1 and stage 0.
+14. An allocating lookup pins the SLC way of its filter victim line for
+    the back-invalidation, and its own fill never takes that way (LP-1).
+15. The admission compare does not match an entry or back-invalidation
+    that finishes with the line in the same cycle. The new entry is then
+    released at once (LP-2).
+16. Back-invalidation placement treats an entry that finishes with the
+    victim line in the same cycle as gone. The back-invalidation starts at
+    once, and the entry that followed on the line still goes behind it
+    (LP-3).
+17. Everything on the victim line that has not passed lookup goes behind
+    the back-invalidation: entries in stage 0 or 1, released entries not
+    yet issued, and the entry chosen for stage 0 in that cycle, whose issue
+    is dropped (LP-4).
+18. The admission compare also matches the victim line that stage 2
+    chooses in the same cycle, so a new entry on it waits behind the new
+    back-invalidation (LP-5).
+19. An entry in the lookup pipeline is not a waiting entry for the victim
+    choice. With the sizes of the model a victim way always exists, and no
+    transaction meets two back-invalidations.
+20. Released entries enter stage 0 one per cycle, oldest first. Any order
+    that cannot starve an entry would pass as well.
+
+Snoop timeouts are not modelled. Their rules are in the Interface
+document, section "Snoop timeout", and the tests of DR-8 and RV-5 cover
+them.
+
+Counterexamples
+---------------
+
+Each counterexample below is what rumur reported, shortened to the steps
+that matter, and each one was reproduced at the end against the final
+model by undoing only its rule. The last column is the directed test it
+becomes. Of these tests only ``test_rv3_makeunique_dirty`` exists so far,
+and the others are still to be written.
+
+.. list-table:: Message model
+   :header-rows: 1
+   :widths: 6 40 10 44
+
+   * - ID
+     - Failing trace
+     - Rule
+     - Directed test
+   * - PM-1
+     - Cluster 2 holds L1 UD (value v1) and sends WriteCleanFull, keeping
+       UC, then stores again (v2). A back-invalidation of L1 reaches it,
+       and it answers with v2 as dirty data, which goes to memory. The
+       write-back is then admitted, is not superseded, and writes v1 over
+       v2. No copy of v2 is left ("the latest data is lost").
+     - 5
+     - ``test_pm1_writeclean_meets_backinval``. Cluster 0 holds L UD (v1)
+       and sends WriteCleanFull. Before it is admitted, another cluster's
+       read in the same filter set back-invalidates L, and cluster 0
+       answers without data. Expected: the port sends v1 as dirty data,
+       the write-back completes with I and writes nothing, and a later read
+       of L returns v1.
+   * - PM-2
+     - Cluster 1 holds L1 UD. Cluster 2's ReadShared sends SnpShared to
+       it, which passes the port while no write-back is buffered. Cluster
+       1 then sends WriteBackFull and answers the snoop without data. A
+       port that decided when the snoop passed lets the answer through, and
+       cluster 2 gets SC with the old memory value ("a readable copy is
+       stale"). RV-1 is the same case with SnpUnique.
+     - 1, 3
+     - ``test_pm2_snpshared_meets_late_writeback``. Cluster 1 holds L UD
+       (v1). Cluster 2 sends ReadShared, and cluster 1 sends WriteBackFull
+       of L after the SnpShared reached it and answers "I, no data".
+       Expected: cluster 2 gets SC with v1, the write-back stays live and
+       writes v1, and a later read returns v1.
+   * - PM-3
+     - Cluster 1 holds L1 UD and sends WriteBackFull. Its data beats are
+       still on the way when its answer to cluster 2's SnpShared, "I, no
+       data", reaches the port. Without the hold the answer passes and
+       cluster 2 reads the old memory value.
+     - 2
+     - ``test_pm3_answer_before_writeback_beats``. As PM-2, but cluster 1
+       sends the write-back request before the snoop arrives and spreads
+       the four beats so that the last one comes after its answer.
+       Expected: the port holds the answer until the last beat, then sends
+       a clean copy of v1, and cluster 2 gets v1.
+   * - PM-4
+     - Cluster 2 holds L0 UD (v1). Cluster 0's MakeUnique invalidates it,
+       and the dirty data that comes back is dropped. Cluster 0 holds UCE
+       without data and memory holds the old value ("the latest data is
+       lost"). Same case as RV-3.
+     - 8
+     - ``test_rv3_makeunique_dirty``, which exists.
+   * - PM-5
+     - Cluster 2 holds L0 UD (v1) and sends MakeUnique. It is granted UCE,
+       which holds no data, and v1 is gone.
+     - 8
+     - No RTL test, since the home cannot tell. The cluster model in the
+       testbench asserts that it never sends MakeUnique from SD or UD.
+   * - PM-6
+     - Cluster 1 read L1 as UC, answered cluster 2's SnpShared and went SC,
+       and is still recorded as owner. It sends CleanUnique, which queues
+       behind cluster 0's CleanShared. The CleanShared invalidates cluster
+       1 but leaves its presence bit, so the CleanUnique is granted UD
+       without data to a cluster in I ("dataless unique grant to a cluster
+       without the line"). RV-2 is the same case with cluster 1 in SD.
+     - 9
+     - ``test_pm6_cleanshared_before_cleanunique``. Cluster 1 holds L SC
+       as recorded owner (UC, then another cluster's ReadShared), and its
+       CleanUnique waits behind cluster 0's CleanShared. Expected: cluster
+       1 gets SnpCleanInvalid and loses its presence bit, and its
+       CleanUnique is answered as a ReadUnique with four data beats and UC.
+   * - PM-7
+     - Cluster 0 holds L0 SC as recorded owner and sends CleanUnique, then
+       drops the line without a message. The filter still shows it
+       present, so it is granted UD without data for a line it no longer
+       has.
+     - 7
+     - No RTL test. The cluster model asserts that it keeps a line while
+       its CleanUnique is in flight, and ``test_pm6`` checks the legal
+       case, where a snoop takes the copy.
+   * - PM-8
+     - Cluster 2 holds L1 UD and sends WriteCleanFull (UC). The write-back
+       is granted UC, and cluster 0's ReadUnique then sends SnpUnique to
+       cluster 2, which overtakes the WriteCleanFull response. Cluster 2
+       goes to I and cluster 0 gets UC. The response arrives and cluster 2
+       takes UC, a second unique copy that the filter does not track
+       ("filter presence does not cover a copy").
+     - 6
+     - ``test_pm8_writeclean_response_overtaken``. Cluster 2 sends
+       WriteCleanFull of L, and cluster 0's ReadUnique of L waits behind
+       it. Cluster 2 returns its response credit late, so the SnpUnique
+       arrives first. Expected: cluster 2 answers "I, no data" and is in
+       I after the response with UC arrives, and cluster 0 holds L UC with
+       the written data.
+
+.. list-table:: Pipeline model
+   :header-rows: 1
+   :widths: 6 40 10 44
+
+   * - ID
+     - Failing trace
+     - Rule
+     - Directed test
+   * - LP-1
+     - Reads of L1, L2 and L0 pass lookup on consecutive cycles. L1 and L2
+       fill both filter ways and both SLC ways. In L0's stage 2 the filter
+       evicts L1 (way 0), and L1 hits SLC way 0, so the back-invalidation
+       will write way 0. In the same cycle L0's fill takes SLC way 0, which
+       was not pinned at the start of the cycle ("back-invalidation data
+       would land in another line's way").
+     - 14
+     - ``test_lp1_victim_way_pinned``. Fill one filter set with lines held
+       by clusters, one of them UD in a cluster and also in the SLC, and
+       arrange the SLC replacement order so that this line's SLC way is the
+       next fill victim. Then read a new line of the set so that the UD
+       line is the filter victim. Expected: the fill takes another way or
+       none, the back-invalidation writes the dirty line into its own way,
+       and later reads of both lines return their latest values.
+   * - LP-2
+     - Entry P (ReadShared L1) has passed lookup. In the cycle P finishes
+       with L1, a ReadShared of L1 from the other cluster is admitted. The
+       compare matches P, but P's finish releases only the successors it
+       had at the start of the cycle, so the new entry waits for ever ("every
+       waiting entry can still be released").
+     - 15
+     - ``test_lp2_admit_as_line_frees``. A cluster delays its CompAck for
+       a read of L so that the line is freed in the admission cycle of
+       another cluster's read of L. Sweep the CompAck over a few cycles
+       either side. Expected: every second read completes.
+   * - LP-3
+     - Entry X (ReadShared L0) is in stage 2 and evicts L1 in the cycle
+       entry P, which has passed lookup on L1, finishes with it. The
+       back-invalidation is placed behind P and never released, so X never
+       retires.
+     - 16
+     - ``test_lp3_backinval_as_line_frees``. Time the CompAck of a read of
+       L1 so that L1 is freed in the cycle a read of L0 in the same full
+       filter set is in stage 2 and evicts L1. Sweep over a few cycles.
+       Expected: the back-invalidation runs, the read of L0 completes, and
+       a later read of L1 completes.
+   * - LP-4
+     - A ReadShared of L1 is admitted with no match and is chosen for stage
+       0 in the cycle X's stage 2 evicts L1. The re-wait compare sees only
+       stages 0 and 1 as they were at the start of the cycle, so the entry
+       is both sent back and issued, and it looks up L1 while the
+       back-invalidation runs ("lookup of an entry that still waits").
+     - 17
+     - ``test_lp4_issue_in_eviction_cycle``. Make X wait behind an earlier
+       read of L0 and time that read's CompAck so that X's stage 2 falls in
+       the cycle a read of L1 is issued into stage 0. Expected: the read of
+       L1 looks up after the back-invalidation, and the cluster that held L1
+       UD is invalidated first, so the reader gets its data.
+   * - LP-5
+     - A ReadShared of L1 is admitted in the cycle X's stage 2 evicts L1.
+       The admission compare cannot see the back-invalidation yet, and its
+       placement cannot see the new entry, so the entry passes lookup of L1
+       while the back-invalidation to the cluster that holds L1 still runs
+       ("access to a line ahead of its back-invalidation").
+     - 18
+     - ``test_lp5_admit_in_eviction_cycle``. As LP-4, but timed so that the
+       read of L1 is admitted in the cycle X is in stage 2. Expected: the
+       read waits behind the back-invalidation and gets the data of the
+       cluster that held L1 UD.
