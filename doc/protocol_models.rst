@@ -340,7 +340,7 @@ and the others are still to be written.
      - Cluster 1 read L1 as UC, answered cluster 2's SnpShared and went SC,
        and is still recorded as owner. It sends CleanUnique, which queues
        behind cluster 0's CleanShared. The CleanShared invalidates cluster
-       1 but leaves its presence bit, so the CleanUnique is granted UD
+       1 but leaves its presence bit, so the CleanUnique is granted UC
        without data to a cluster in I ("dataless unique grant to a cluster
        without the line"). RV-2 is the same case with cluster 1 in SD.
      - 9
@@ -382,7 +382,7 @@ and the others are still to be written.
      - Rule
      - Directed test
    * - LP-1
-     - Reads of L1, L2 and L0 pass lookup on consecutive cycles. L1 and L2
+     - Reads of L1, L2 and L0 pass lookup one after another. L1 and L2
        fill both filter ways and both SLC ways. In L0's stage 2 the filter
        evicts L1 (way 0), and L1 hits SLC way 0, so the back-invalidation
        will write way 0. In the same cycle L0's fill takes SLC way 0, which
@@ -406,7 +406,7 @@ and the others are still to be written.
      - ``test_lp2_admit_as_line_frees``. A cluster delays its CompAck for
        a read of L so that the line is freed in the admission cycle of
        another cluster's read of L. Sweep the CompAck over a few cycles
-       either side. Expected: every second read completes.
+       either side. Expected: the second read completes at every offset.
    * - LP-3
      - Entry X (ReadShared L0) is in stage 2 and evicts L1 in the cycle
        entry P, which has passed lookup on L1, finishes with it. The
