@@ -28,6 +28,8 @@ units.
   register map and reset, enough to verify from
 - `doc/latency.rst`: the latency bound, term by term, and the measured maxima
 - `doc/design_review.rst`: the faults found in the plan and their tests
+- `doc/protocol_models.rst`: the Murphi models of the protocol and the lookup
+  pipeline, their counterexamples and the rules they settle
 - `sw/slh_regs.h`: register header for software
 - `tools/README.rst`: tool versions and which tool runs each step
 
@@ -93,8 +95,11 @@ plain `make mutants`.
 
 ## Known issues
 
-- The Murphi models of the message protocol and of the lookup pipeline are
-  not in the repository yet, so `make model` fails with no model to run.
+- The protocol models' rule that a WriteCleanFull response can only lower
+  the cluster's state (counterexample PM-8 in `doc/protocol_models.rst`) is
+  not yet in `doc/interface.rst`, the cluster model or the RTL, and the
+  directed tests named for the models' counterexamples are not written yet,
+  except `test_rv3_makeunique_dirty`.
 - The maintenance engine (range CMOs and SLC clean by region or partition)
   is not built. Requester 8 never requests, so its slot is always reclaimed.
 - The monitor, log and maintenance registers are reserved and read as zero.
