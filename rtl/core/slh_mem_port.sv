@@ -98,7 +98,6 @@ module slh_mem_port
   mem_write_kind_e [WriteDepth-1:0] wq_kind_q;
   entry_t          [WriteDepth-1:0] wq_entry_q;
   line_addr_t      [WriteDepth-1:0] wq_line_q;
-  logic            [WriteDepth-1:0] wq_full_q;
   line_t           [WriteDepth-1:0] wq_data_q;
   line_strb_t      [WriteDepth-1:0] wq_strb_q;
   write_index_t                     wq_head_q;
@@ -118,18 +117,20 @@ module slh_mem_port
   write_count_t                     push_count;
   write_index_t                     victim_slot;
 
+  // Victim buffer slots and read stages that hold a line
+  function automatic logic [VictimDepth+1:0] victim_match(line_addr_t line);
+    logic [VictimDepth+1:0] match;
+    for (int v = 0; v < VictimDepth + 2; v++) begin
+      match[v] = victim_line_valid_i[v] && (victim_line_i[v] == line);
+    end
+    return match;
+  endfunction
+
   // A write waits while an older victim of its line is still on its way from
   // the SLC, so the two reach DRAM in age order.
-  logic                             wr_victim_match;
+  logic wr_victim_match;
 
-  always_comb begin
-    wr_victim_match = 1'b0;
-    for (int v = 0; v < VictimDepth + 2; v++) begin
-      if (victim_line_valid_i[v] && (victim_line_i[v] == wr_i.line)) begin
-        wr_victim_match = 1'b1;
-      end
-    end
-  end
+  assign wr_victim_match = |victim_match(wr_i.line);
 
   assign wr_ready_o = (wq_count_q != write_count_t'(WriteDepth)) && !wr_victim_match &&
       !slot_held[wq_tail_q];
@@ -192,7 +193,6 @@ module slh_mem_port
       wq_kind_q <= '{default: MemWriteVictim};
       wq_entry_q <= '0;
       wq_line_q <= '0;
-      wq_full_q <= '0;
       wq_strb_q <= '0;
       wq_head_q <= '0;
       wq_aw_q <= '0;
@@ -208,7 +208,6 @@ module slh_mem_port
         wq_kind_q[wq_tail_q]  <= wr_i.kind;
         wq_entry_q[wq_tail_q] <= wr_i.entry;
         wq_line_q[wq_tail_q]  <= wr_i.line;
-        wq_full_q[wq_tail_q]  <= &wr_i.strb;
         wq_strb_q[wq_tail_q]  <= wr_i.strb;
       end
       if (push_victim) begin
@@ -216,7 +215,6 @@ module slh_mem_port
         wq_kind_q[victim_slot]  <= victim_i.kind;
         wq_entry_q[victim_slot] <= victim_i.entry;
         wq_line_q[victim_slot]  <= victim_i.line;
-        wq_full_q[victim_slot]  <= &victim_i.strb;
         wq_strb_q[victim_slot]  <= victim_i.strb;
       end
       wq_tail_q <= wq_tail_q + write_index_t'(push_count);
@@ -317,13 +315,9 @@ module slh_mem_port
         wq_hit_slot = wq_head_q + write_index_t'(offset);
       end
     end
-    victim_hit = 1'b0;
-    for (int v = 0; v < VictimDepth + 2; v++) begin
-      if (victim_line_valid_i[v] && (victim_line_i[v] == check_line)) begin
-        victim_hit = 1'b1;
-      end
-    end
   end
+
+  assign victim_hit = |victim_match(check_line);
 
   // A read that matches a full queued write is served from it. When the return
   // path is busy the read waits with its slot held, so the slot is not reused
@@ -352,7 +346,7 @@ module slh_mem_port
   entry_t serve_start_entry;
   write_index_t serve_start_slot;
 
-  assign check_wait = victim_hit || (wq_hit && !wq_full_q[wq_hit_slot]);
+  assign check_wait = victim_hit || (wq_hit && !(&wq_strb_q[wq_hit_slot]));
   assign queue_match = check_valid && !check_wait && wq_hit;
   assign serve_from_wait = !serve_active_q && serve_wait_valid;
   assign serve_from_check = !serve_active_q && !serve_wait_valid && queue_match;
@@ -368,13 +362,9 @@ module slh_mem_port
   logic [VictimDepth+1:0] push_line_match;
   logic push_youngest;
 
-  always_comb begin
-    for (int v = 0; v < VictimDepth + 2; v++) begin
-      push_line_match[v] = victim_line_valid_i[v] && (victim_line_i[v] == victim_i.line);
-    end
-  end
+  assign push_line_match = victim_match(victim_i.line);
 
-  assign push_youngest = $countones(push_line_match) <= 1;
+  assign push_youngest   = $countones(push_line_match) <= 1;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin

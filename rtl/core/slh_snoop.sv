@@ -80,6 +80,7 @@ module slh_snoop
   // Decode of this cycle's arrivals
   logic          [NumClusters-1:0]                rsp_snoop;
   logic          [NumClusters-1:0]                dat_snoop;
+  logic          [NumClusters-1:0]                dat_counted;
   snoop_id_t     [NumClusters-1:0]                rsp_id;
   snoop_id_t     [NumClusters-1:0]                dat_id;
 
@@ -89,6 +90,8 @@ module slh_snoop
       dat_snoop[c] = sdat_valid_i[c] && (sdat_i[c].kind == ClusterDatSnoop);
       rsp_id[c] = srsp_i[c].id[SnoopIdWidth-1:0];
       dat_id[c] = sdat_i[c].id[SnoopIdWidth-1:0];
+      dat_counted[c] = dat_snoop[c] && !quarantine_q[c][dat_id[c]] && active_q[dat_id[c]] &&
+          !reported_q[dat_id[c]];
     end
   end
 
@@ -190,8 +193,7 @@ module slh_snoop
             data_source_q[rsp_id[c]][c] <= 1'b1;
           end
         end
-        if (dat_snoop[c] && !quarantine_q[c][dat_id[c]] && active_q[dat_id[c]] &&
-            !reported_q[dat_id[c]]) begin
+        if (dat_counted[c]) begin
           beats_q[dat_id[c]] <= beats_q[dat_id[c]] + beat_count_t'(1);
           data_source_q[dat_id[c]][c] <= 1'b1;
         end
@@ -292,8 +294,7 @@ module slh_snoop
       data_o <= '0;
     end else begin
       for (int c = 0; c < NumClusters; c++) begin
-        data_valid_o[c] <= dat_snoop[c] && !quarantine_q[c][dat_id[c]] && active_q[dat_id[c]] &&
-            !reported_q[dat_id[c]] && !(report_valid && (report_id == dat_id[c]));
+        data_valid_o[c] <= dat_counted[c] && !report_dat[c];
         data_o[c].entry <= dat_id[c][SnoopIdWidth-1:1];
         data_o[c].back_inval <= dat_id[c][0];
         data_o[c].pass_dirty <= pass_dirty_q[dat_id[c]] ||
@@ -367,10 +368,7 @@ module slh_snoop
   // A counted beat reaches the tracker unless its round reports in that cycle.
   // A round that finished but waits behind another report still takes beats.
   for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster_checks
-    `SLH_ASSERT(CountedBeatForwarded,
-                dat_snoop[c] && !quarantine_q[c][dat_id[c]] && active_q[dat_id[c]] &&
-                !reported_q[dat_id[c]] && !(report_valid && (report_id == dat_id[c])) |=>
-                data_valid_o[c])
+    `SLH_ASSERT(CountedBeatForwarded, dat_counted[c] && !report_dat[c] |=> data_valid_o[c])
 
     // Quarantine ends once the late answer and its beats are in
     for (genvar r = 0; r < NumRounds; r++) begin : gen_pair_checks
