@@ -118,10 +118,14 @@ module slh_mem_port
   write_index_t                     victim_slot;
 
   // Victim buffer slots and read stages that hold a line
-  function automatic logic [VictimDepth+1:0] victim_match(line_addr_t line);
+  // The slots come in as arguments, so a continuous assignment also wakes on
+  // a change of the buffer and not only of the line.
+  function automatic logic [VictimDepth+1:0] victim_match(
+      logic [VictimDepth+1:0] slot_valid, line_addr_t [VictimDepth+1:0] slot_line,
+      line_addr_t line);
     logic [VictimDepth+1:0] match;
     for (int v = 0; v < VictimDepth + 2; v++) begin
-      match[v] = victim_line_valid_i[v] && (victim_line_i[v] == line);
+      match[v] = slot_valid[v] && (slot_line[v] == line);
     end
     return match;
   endfunction
@@ -130,7 +134,7 @@ module slh_mem_port
   // the SLC, so the two reach DRAM in age order.
   logic wr_victim_match;
 
-  assign wr_victim_match = |victim_match(wr_i.line);
+  assign wr_victim_match = |victim_match(victim_line_valid_i, victim_line_i, wr_i.line);
 
   assign wr_ready_o = (wq_count_q != write_count_t'(WriteDepth)) && !wr_victim_match &&
       !slot_held[wq_tail_q];
@@ -317,7 +321,7 @@ module slh_mem_port
     end
   end
 
-  assign victim_hit = |victim_match(check_line);
+  assign victim_hit = |victim_match(victim_line_valid_i, victim_line_i, check_line);
 
   // A read that matches a full queued write is served from it. When the return
   // path is busy the read waits with its slot held, so the slot is not reused
@@ -362,7 +366,7 @@ module slh_mem_port
   logic [VictimDepth+1:0] push_line_match;
   logic push_youngest;
 
-  assign push_line_match = victim_match(victim_i.line);
+  assign push_line_match = victim_match(victim_line_valid_i, victim_line_i, victim_i.line);
 
   assign push_youngest   = $countones(push_line_match) <= 1;
 
