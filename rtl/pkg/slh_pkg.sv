@@ -326,6 +326,35 @@ package slh_pkg;
   localparam int unsigned ApbAddrWidth = 16;
   localparam int unsigned ApbDataWidth = 32;
 
+  // Register windows served outside the register block. An access is one
+  // cycle, and rdata and error follow offset in the same cycle.
+  localparam int unsigned RegWindowOffsetWidth = 8;
+
+  typedef struct packed {
+    logic                            write;
+    logic [RegWindowOffsetWidth-1:0] offset;
+    logic [ApbDataWidth-1:0]         wdata;
+    logic [ApbDataWidth/8-1:0]       strb;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic [ApbDataWidth-1:0] rdata;
+    logic                    error;
+  } reg_rsp_t;
+
+  // Interrupt status bits
+  typedef enum int unsigned {
+    IrqSnoopTimeout   = 0,
+    IrqCompackTimeout = 1,
+    IrqDramWriteError = 2,
+    IrqDramReadError  = 3,
+    IrqBoundViolation = 4,
+    IrqMaintDone      = 5,
+    IrqMaintError     = 6
+  } irq_bit_e;
+
+  localparam int unsigned NumIrqs = 7;
+
   // Internal transaction classes, as admitted
   typedef enum logic [4:0] {
     OpReadShared     = 5'd0,

@@ -3,8 +3,9 @@
 // Every transfer completes without wait states. We decode the address once and
 // use the same decode for the read word and the write, so a partial write
 // merges its strobed bytes into the register's current value. Unmapped
-// addresses answer with PSLVERR, while the reserved monitor, log and
-// maintenance windows read as zero and ignore writes.
+// addresses answer with PSLVERR, and the reserved monitor and log windows read
+// as zero and ignore writes. The maintenance window is served by the engine
+// over a one-cycle window port.
 module slh_regs
   import slh_pkg::*;
   import slh_adm_pkg::*;
@@ -43,11 +44,19 @@ module slh_regs
     input  logic        frame_parity_i,
     input  logic        init_done_i,
 
+    // Maintenance window
+    output logic     maint_reg_valid_o,
+    output reg_req_t maint_reg_o,
+    input  reg_rsp_t maint_reg_i,
+
     // Interrupt events
     input logic snoop_timeout_i,
     input logic compack_timeout_i,
     input logic dram_write_error_i,
-    input logic dram_read_error_i
+    input logic dram_read_error_i,
+    input logic bound_violation_i,
+    input logic maint_done_i,
+    input logic maint_error_i
 );
 
   `include "slh_assert.svh"
@@ -56,7 +65,7 @@ module slh_regs
   typedef logic [ApbAddrWidth-1:0] offset_t;
 
   localparam word_t IdValue = 32'h534C_4801;
-  localparam int unsigned IrqWidth = 4;
+  localparam int unsigned IrqWidth = NumIrqs;
   localparam int unsigned RegionFieldWidth = 3;
   localparam int unsigned RegionLowShift = 32 - RegionGranuleWidth;
 
@@ -100,6 +109,7 @@ module slh_regs
     RegShadow,
     RegActive,
     RegRegion,
+    RegMaint,
     RegReserved
   } reg_e;
 
@@ -154,12 +164,12 @@ module slh_regs
         selected = RegActive;
       end else if (in_window(offset, WindowRegion, RegionWindowBits)) begin
         selected = (offset[4:2] <= 3'(RegionLimitHi)) ? RegRegion : RegNone;
+      end else if (in_window(offset, WindowMaintenance, ReservedWindowBits)) begin
+        selected = RegMaint;
       end else if (in_window(
               offset, WindowMonitor, ReservedWindowBits
           ) || in_window(
               offset, WindowLog, ReservedWindowBits
-          ) || in_window(
-              offset, WindowMaintenance, ReservedWindowBits
           )) begin
         selected = RegReserved;
       end
@@ -217,6 +227,7 @@ module slh_regs
           default: read_word = '0;
         endcase
       end
+      RegMaint:          read_word = maint_reg_i.rdata;
       default:           read_word = '0;
     endcase
   end
@@ -244,7 +255,16 @@ module slh_regs
   logic [IrqWidth-1:0] irq_clear;
 
   assign swap_request = write && (selected == RegSwap) && write_ones[0];
-  assign irq_events   = {dram_read_error_i, dram_write_error_i, compack_timeout_i, snoop_timeout_i};
+  always_comb begin
+    irq_events                    = '0;
+    irq_events[IrqSnoopTimeout]   = snoop_timeout_i;
+    irq_events[IrqCompackTimeout] = compack_timeout_i;
+    irq_events[IrqDramWriteError] = dram_write_error_i;
+    irq_events[IrqDramReadError]  = dram_read_error_i;
+    irq_events[IrqBoundViolation] = bound_violation_i;
+    irq_events[IrqMaintDone]      = maint_done_i;
+    irq_events[IrqMaintError]     = maint_error_i;
+  end
   assign irq_clear    = (write && (selected == RegIrqStatus)) ? write_ones : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -305,7 +325,14 @@ module slh_regs
   // Outputs
   assign apb_prdata_o          = read_word;
   assign apb_pready_o          = 1'b1;
-  assign apb_pslverr_o         = access && (selected == RegNone);
+  assign apb_pslverr_o         = access && ((selected == RegNone) ||
+                                            (selected == RegMaint && maint_reg_i.error));
+
+  assign maint_reg_valid_o     = access && (selected == RegMaint);
+  assign maint_reg_o.write     = apb_pwrite_i;
+  assign maint_reg_o.offset    = offset[RegWindowOffsetWidth-1:0];
+  assign maint_reg_o.wdata     = apb_pwdata_i;
+  assign maint_reg_o.strb      = apb_pstrb_i;
   assign irq_o                 = (irq_status_q & irq_enable_q) != '0;
 
   assign cfg_o.regions         = regions_q;

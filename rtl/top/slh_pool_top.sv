@@ -91,6 +91,17 @@ module slh_pool_top
   logic        dram_write_error;
   logic        dram_read_error;
 
+  // Maintenance window
+  // The maintenance engine is not built yet, so its window reads as zero and
+  // ignores writes.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     maint_reg_valid;
+  reg_req_t maint_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg_rsp_t maint_reg_rsp;
+
+  assign maint_reg_rsp = '0;
+
   slh_regs #(
       .Build (Build),
       .SlcKib(SlcKib)
@@ -119,7 +130,13 @@ module slh_pool_top
       .snoop_timeout_i   (snoop_timeout_event),
       .compack_timeout_i (compack_miss),
       .dram_write_error_i(dram_write_error),
-      .dram_read_error_i (dram_read_error)
+      .dram_read_error_i (dram_read_error),
+      .maint_reg_valid_o (maint_reg_valid),
+      .maint_reg_o       (maint_reg),
+      .maint_reg_i       (maint_reg_rsp),
+      .bound_violation_i (1'b0),
+      .maint_done_i      (1'b0),
+      .maint_error_i     (1'b0)
   );
 
   // Requester signals, indexed by requester number
