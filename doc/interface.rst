@@ -764,9 +764,24 @@ held before the request, so a CleanUnique requester that held SD still
 holds SD and may try again. On success the cluster takes the state in the
 response as its new state. A response that grants nothing (WriteBackFull,
 Evict, a superseded write-back and the clean operations) carries state I,
-and the cluster keeps the state given in `Request classes`_. The home sends the four beats of a line in
-order and does not interleave two lines on one port, but it may leave idle
-cycles between beats.
+and the cluster keeps the state given in `Request classes`_. The home sends
+the four beats of a line in order and does not interleave two lines on one
+port, but it may leave idle cycles between beats.
+
+A WriteCleanFull response can only lower the cluster's state. The cluster
+keeps the lower of the state it holds when the response arrives and the
+granted state, in the order I, SC, UC. This is needed because the response
+and the snoops travel on different channels. The next transaction on the
+line can send its snoop in the cycles right after the response has left, and
+a cluster whose response path is slower than its snoop path takes that snoop
+first. For example, cluster 2 holds L as UD and sends WriteCleanFull, which
+leaves it in UC. The home writes the line into the SLC and answers UC. Cluster
+0's ReadUnique of L, which waited behind the write-clean, then sends SnpUnique
+to cluster 2. Cluster 2 takes the snoop before the response and, with its
+write-clean still in flight, answers "I, no data". Cluster 0 gets the written
+line from the SLC as UC. When the response arrives, cluster 2 stays in I,
+because taking UC would make a second unique copy that the filter does not
+record. With SnpShared in place of SnpUnique, cluster 2 stays in SC.
 
 The cluster sends CompAck (``kind`` 1, ``id`` = ``txn_id``) for every
 response to ReadShared, ReadUnique, CleanUnique and MakeUnique, error or
@@ -1355,6 +1370,11 @@ requests can meet on one address or resource.
      - As in `Write-back crossing`_. An invalidating snoop takes the data
        and supersedes the write-back. SnpShared gets a clean copy and the
        write-back stays live.
+   * - WriteCleanFull response and a snoop from the next transaction on
+       the line
+     - The cluster may take them in either order. It keeps the lower of
+       its current state and the granted one, as in `Responses and
+       CompAck`_.
    * - Superseded write-back reaches the tracker
      - Completes with a normal response, writes nothing, changes no filter
        state. In particular it does not clear the new owner.

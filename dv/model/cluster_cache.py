@@ -36,6 +36,17 @@ def snoop_answer(state, opcode, data):
     return SnoopAnswer(State.I)
 
 
+WRITE_CLEAN_ORDER = (State.I, State.SC, State.UC)
+
+
+def write_clean_state(held, granted):
+    """State after a WriteCleanFull response. The response can only lower the
+    line, because a snoop of the next transaction may have been taken first."""
+    if held not in WRITE_CLEAN_ORDER or granted not in WRITE_CLEAN_ORDER:
+        raise ValueError(f"WriteCleanFull response {granted.name} to a line held {held.name}")
+    return min(held, granted, key=WRITE_CLEAN_ORDER.index)
+
+
 class ClusterCache:
     """A 512-line cache of 128 sets and 4 ways with random replacement."""
 

@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, field
 
-from .cluster_cache import SnoopAnswer, snoop_answer
+from .cluster_cache import SnoopAnswer, snoop_answer, write_clean_state
 from .encodings import (
     AXI_CACHE_MODIFIABLE_BIT, AXI_USER_SNOOP_BIT, FILTER_WAYS, FIRST_IO_REQUESTER,
     LINE_BYTES, NUM_CLUSTERS, NUM_REGIONS, REGION_GRANULE_SHIFT, SLC_WAYS, AxiResp, Err,
@@ -519,8 +519,8 @@ class HomeModel:
             outcome.state = State.I
         elif entry is not None and entry.presence - {cluster}:
             outcome.state = State.SC
-        if self.copy_state(cluster, line) != State.I:
-            self.set_copy(cluster, line, outcome.state, self.copy_data(cluster, line))
+        held = self.copy_state(cluster, line)
+        self.set_copy(cluster, line, write_clean_state(held, outcome.state), self.copy_data(cluster, line))
 
     def evict(self, cluster, line, region, outcome):
         if region.shareable:

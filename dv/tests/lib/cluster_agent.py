@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 
 from cocotb.triggers import Event
 
-from model.cluster_cache import ClusterCache, SnoopAnswer
+from model.cluster_cache import ClusterCache, SnoopAnswer, write_clean_state
 from model.encodings import (
     BEATS_PER_LINE, CLEAN_REQUESTS, COMPACK_REQUESTS, DATA_REQUESTS, TXN_ID_COUNT,
     WRITE_REQUESTS, DatKind, Err, Req, RspKind, Snp, State,
@@ -40,6 +40,7 @@ class Txn:
     data_done_cycle: int = None
     reserve_cycle: int = None
     end_cycle: int = None
+    response_pin_cycle: int = None
     compack_cycle: int = None
     state: State = State.I
     err: Err = Err.OKAY
@@ -49,6 +50,7 @@ class Txn:
     late_compack: bool = False
     reserved_response: bool = False
     reserved_data: bool = False
+    pause_after_beat: int = None
     cancelled: bool = False
     reset: bool = False
     answered: Event = field(default_factory=Event)
@@ -111,6 +113,8 @@ class Transfer:
     snoop: Snoop = None
     txn: Txn = None
     next_beat: int = 0
+    pause_after_beat: int = None
+    resume_cycle: int = None
 
 
 @dataclass
@@ -169,6 +173,7 @@ class ClusterAgent:
         self.snoop_hooks = []
         self.measured = []
         self.compack_hook = None
+        self.response_hook = None
         self.stores = 0
         self.latencies = {}
         self.reset_state()
@@ -189,6 +194,7 @@ class ClusterAgent:
         self.busy = {}
         self.writes_pending = {}
         self.response_items = []
+        self.held_responses = []
         self.transfers = []
         self.current_transfer = None
         self.compack_wait = {}
@@ -233,6 +239,8 @@ class ClusterAgent:
         opcode = Req(opcode)
         if line in self.busy:
             raise ProtocolError(f"{self.name}: second request to line {line:#x} in flight")
+        if opcode == Req.MAKE_UNIQUE and self.cache.state(line) not in (State.I, State.SC):
+            raise ProtocolError(f"{self.name}: MakeUnique of {line:#x} from {self.cache.state(line).name}")
         txn = Txn(opcode, line, data=data, store=store, queued_cycle=self.env.cycle)
         self.busy[line] = txn
         self.queue.append(txn)
@@ -275,6 +283,9 @@ class ClusterAgent:
         state = self.cache.state(line)
         if state not in (State.SC, State.UC, State.UCE):
             raise ProtocolError(f"{self.name}: silent eviction of {line:#x} in {state.name}")
+        pending = self.busy.get(line)
+        if pending is not None and pending.opcode == Req.CLEAN_UNIQUE:
+            raise ProtocolError(f"{self.name}: silent eviction of {line:#x} with its CleanUnique in flight")
         self.cache.drop(line)
         self.env.cluster_dropped(self.index, line)
         self.env.state_changed(self.index, line)
@@ -295,6 +306,8 @@ class ClusterAgent:
     # Cycle loop, called at the falling edge
 
     def cycle(self, cycle, activity):
+        if self.held_responses:
+            self.apply_held_responses(cycle)
         if activity:
             self.sample(cycle, activity)
         self.drive(cycle)
@@ -401,16 +414,38 @@ class ClusterAgent:
         if self.home_response_held <= 0:
             self.fail(f"response for tag {txn_id} without a response credit")
         self.home_response_held -= 1
-        self.return_credit(self.response_grants_owed, cycle)
         txn = self.outstanding.get(txn_id)
         if txn is None:
             self.fail(f"response for tag {txn_id}, which is not in flight")
+        txn.response_pin_cycle = cycle
+        delay = self.response_hook(self, txn, state) if self.response_hook is not None else None
+        if delay:
+            # A slow response path inside the cluster: the response and its
+            # credit wait while snoops are still taken at once.
+            self.held_responses.append([cycle + delay, txn, state, err])
+            return
+        self.apply_response(cycle, txn, state, err)
+
+    def release_response(self, txn, cycle):
+        for item in self.held_responses:
+            if item[1] is txn:
+                item[0] = min(item[0], cycle)
+
+    def apply_held_responses(self, cycle):
+        due = [item for item in self.held_responses if item[0] <= cycle]
+        for item in due:
+            self.held_responses.remove(item)
+            _, txn, state, err = item
+            self.apply_response(cycle, txn, state, err)
+
+    def apply_response(self, cycle, txn, state, err):
+        self.return_credit(self.response_grants_owed, cycle)
         if txn.opcode in DATA_REQUESTS and err == Err.OKAY:
             self.fail(f"{txn.opcode.name} of {txn.line:#x} answered without data and without error")
         txn.reserved_response = False
         if txn.reserved_data:
             txn.reserved_data = False
-        txn.state, txn.err, txn.end_cycle = state, err, cycle
+        txn.state, txn.err, txn.end_cycle = state, err, txn.response_pin_cycle
         if err == Err.OKAY:
             self.apply_dataless(txn, state, cycle)
         elif state != State.I:
@@ -437,11 +472,9 @@ class ClusterAgent:
             if state not in (State.UC, State.SC, State.I):
                 self.fail(f"WriteCleanFull of {line:#x} answered with {state.name}")
             if state == State.I and held != State.I:
-                # keep the clean copy so the rest of the test still runs
                 self.env.deviation(f"{self.name}: WriteCleanFull of {line:#x} granted I while the "
                                    f"cluster holds {held.name}, expected UC or SC")
-            elif held != State.I:
-                self.cache.set_state(line, state)
+            self.cache.set_state(line, write_clean_state(held, state))
             self.writes_pending.pop(line, None)
         elif txn.opcode in (Req.WRITE_BACK_FULL, Req.EVICT) or txn.opcode in CLEAN_REQUESTS:
             if state != State.I:
@@ -639,7 +672,7 @@ class ClusterAgent:
                 self.cache.set_state(line, State.UC if self.cache.state(line) == State.UD else State.SC)
             self.writes_pending[line] = txn
             self.transfers.append(Transfer(DatKind.WRITE, txn.txn_id, txn.data, cycle,
-                                           cycle + 10_000, txn=txn))
+                                           cycle + 10_000, txn=txn, pause_after_beat=txn.pause_after_beat))
         elif txn.opcode == Req.EVICT:
             self.cache.drop(line)
         self.env.request_sent(self.index, txn)
@@ -650,6 +683,15 @@ class ClusterAgent:
         pins.write("req_txn_id", txn.txn_id)
         pins.write("req_line", line)
         return True
+
+    def resume_write_data(self, txn, cycle):
+        """Let a write-back paused after pause_after_beat send its other beats
+        from cycle on."""
+        for transfer in [self.current_transfer] + self.transfers:
+            if transfer is not None and transfer.txn is txn:
+                transfer.resume_cycle = cycle
+                return
+        self.fail(f"no paused write data for {txn.opcode.name} of {txn.line:#x}")
 
     def cancel_txn(self, txn):
         del self.busy[txn.line]
@@ -730,6 +772,11 @@ class ClusterAgent:
             self.transfers.remove(transfer)
             self.current_transfer = transfer
         beat = transfer.next_beat
+        if transfer.pause_after_beat is not None and beat > transfer.pause_after_beat and \
+                (transfer.resume_cycle is None or cycle < transfer.resume_cycle):
+            # idle cycles inside the transfer, which keeps the channel
+            pins.write("dat_valid", 0)
+            return
         pins.write("dat_valid", 1)
         pins.write("dat_kind", int(transfer.kind))
         pins.write("dat_id", transfer.ident)
