@@ -275,8 +275,11 @@ Counterexamples
 Each counterexample below is what rumur reported, shortened to the steps
 that matter, and each one was reproduced at the end against the final
 model by undoing only its rule. The last column is the directed test it
-becomes. Of these tests only ``test_rv3_makeunique_dirty`` exists so far,
-and the others are still to be written.
+becomes. Each test drives its case at the pins of ``slh_hn_top`` and checks
+every result against the reference model. Some cases hinge on one cycle
+inside the lookup pipeline, which the pins do not show. Their tests sweep
+the delays the testbench controls across that cycle and check every trial,
+but they cannot tell which trial met the cycle exactly.
 
 .. list-table:: Message model
    :header-rows: 1
@@ -293,12 +296,16 @@ and the others are still to be written.
        write-back is then admitted, is not superseded, and writes v1 over
        v2. No copy of v2 is left ("the latest data is lost").
      - 5
-     - ``test_pm1_writeclean_meets_backinval``. Cluster 0 holds L UD (v1)
-       and sends WriteCleanFull. Before it is admitted, another cluster's
-       read in the same filter set back-invalidates L, and cluster 0
-       answers without data. Expected: the port sends v1 as dirty data,
-       the write-back completes with I and writes nothing, and a later read
-       of L returns v1.
+     - ``test_pm1_writeclean_meets_backinval``. Cluster 0 holds L UD (v1),
+       or SD beside a sharer, and sends WriteCleanFull, which waits in its
+       port behind a read that has no data credit. A ninth line of the
+       filter set evicts L, and cluster 0 answers without data. In two
+       rounds the answer comes before the last write-clean beat. Expected:
+       the next owner of L reads v1 from the home, the write-clean
+       completes with I, and it does not overwrite the v2 that the next
+       owner wrote back. The test holds the write-clean before admission.
+       A back-invalidation that comes after the tracker has read the port
+       buffer is covered by ``test_trk_writeclean_backinval``.
    * - PM-2
      - Cluster 1 holds L1 UD. Cluster 2's ReadShared sends SnpShared to
        it, which passes the port while no write-back is buffered. Cluster
@@ -308,10 +315,12 @@ and the others are still to be written.
        stale"). RV-1 is the same case with SnpUnique.
      - 1, 3
      - ``test_pm2_snpshared_meets_late_writeback``. Cluster 1 holds L UD
-       (v1). Cluster 2 sends ReadShared, and cluster 1 sends WriteBackFull
-       of L after the SnpShared reached it and answers "I, no data".
-       Expected: cluster 2 gets SC with v1, the write-back stays live and
-       writes v1, and a later read returns v1.
+       (v1). The SnpShared of cluster 2's ReadShared reaches it, it sends
+       WriteBackFull 1 to 15 cycles later and answers "I, no data" later
+       still, up to 22 cycles after the snoop. Expected: cluster 2 gets SC
+       with v1, the write-back stays live and writes v1, and a later read
+       returns v1. Three rounds use ReadUnique instead, where the
+       write-back is superseded and the reader gets v1 as UD.
    * - PM-3
      - Cluster 1 holds L1 UD and sends WriteBackFull. Its data beats are
        still on the way when its answer to cluster 2's SnpShared, "I, no
@@ -319,23 +328,24 @@ and the others are still to be written.
        cluster 2 reads the old memory value.
      - 2
      - ``test_pm3_answer_before_writeback_beats``. As PM-2, but cluster 1
-       sends the write-back request before the snoop arrives and spreads
-       the four beats so that the last one comes after its answer.
-       Expected: the port holds the answer until the last beat, then sends
-       a clean copy of v1, and cluster 2 gets v1.
+       sends the write-back request before the snoop arrives and stops its
+       data after one to three beats. It answers 1 to 9 cycles after the
+       snoop and sends the other beats from 6 to 20 cycles after it.
+       Expected: the reader's data comes after the last beat and is v1, as
+       SC for ReadShared and UD for ReadUnique.
    * - PM-4
      - Cluster 2 holds L0 UD (v1). Cluster 0's MakeUnique invalidates it,
        and the dirty data that comes back is dropped. Cluster 0 holds UCE
        without data and memory holds the old value ("the latest data is
        lost"). Same case as RV-3.
      - 8
-     - ``test_rv3_makeunique_dirty``, which exists.
+     - ``test_rv3_makeunique_dirty``.
    * - PM-5
      - Cluster 2 holds L0 UD (v1) and sends MakeUnique. It is granted UCE,
        which holds no data, and v1 is gone.
      - 8
      - No RTL test, since the home cannot tell. The cluster model in the
-       testbench asserts that it never sends MakeUnique from SD or UD.
+       testbench refuses to send MakeUnique from any state but I and SC.
    * - PM-6
      - Cluster 1 read L1 as UC, answered cluster 2's SnpShared and went SC,
        and is still recorded as owner. It sends CleanUnique, which queues
@@ -344,20 +354,23 @@ and the others are still to be written.
        without data to a cluster in I ("dataless unique grant to a cluster
        without the line"). RV-2 is the same case with cluster 1 in SD.
      - 9
-     - ``test_pm6_cleanshared_before_cleanunique``. Cluster 1 holds L SC
-       as recorded owner (UC, then another cluster's ReadShared), and its
-       CleanUnique waits behind cluster 0's CleanShared. Expected: cluster
-       1 gets SnpCleanInvalid and loses its presence bit, and its
-       CleanUnique is answered as a ReadUnique with four data beats and UC.
+     - ``test_pm6_cleanshared_before_cleanunique``. Cluster 1 holds L SC or
+       SD as recorded owner, and cluster 2 shares it. Cluster 0 sends
+       CleanShared, and cluster 1 sends CleanUnique in the cycle the
+       SnpCleanInvalid reaches it, or 0 to 9 cycles after the CleanShared.
+       Expected: when the CleanShared is serialized first, cluster 1 loses
+       its copy and its presence bit, and its CleanUnique is answered as a
+       ReadUnique with four data beats and UC. Both requests are checked
+       against the model in the order seen at the pins.
    * - PM-7
      - Cluster 0 holds L0 SC as recorded owner and sends CleanUnique, then
        drops the line without a message. The filter still shows it
        present, so it is granted UD without data for a line it no longer
        has.
      - 7
-     - No RTL test. The cluster model asserts that it keeps a line while
-       its CleanUnique is in flight, and ``test_pm6`` checks the legal
-       case, where a snoop takes the copy.
+     - No RTL test. The cluster model refuses to drop a line while its
+       CleanUnique is in flight, and ``test_pm6`` checks the legal case,
+       where a snoop takes the copy.
    * - PM-8
      - Cluster 2 holds L1 UD and sends WriteCleanFull (UC). The write-back
        is granted UC, and cluster 0's ReadUnique then sends SnpUnique to
@@ -367,11 +380,14 @@ and the others are still to be written.
        ("filter presence does not cover a copy").
      - 6
      - ``test_pm8_writeclean_response_overtaken``. Cluster 2 sends
-       WriteCleanFull of L, and cluster 0's ReadUnique of L waits behind
-       it. Cluster 2 returns its response credit late, so the SnpUnique
-       arrives first. Expected: cluster 2 answers "I, no data" and is in
-       I after the response with UC arrives, and cluster 0 holds L UC with
-       the written data.
+       WriteCleanFull of L, and another cluster then sends ReadUnique or
+       ReadShared of L. At the pins the home always sends the response
+       before the next snoop, so the cluster model holds the response on a
+       slow path until it has taken the snoop. Expected: cluster 2 answers
+       without data and stays in I (SC after SnpShared) when the UC
+       response arrives, and the reader gets the written line as UC (SC).
+       Rounds that send the read early, where it may be serialized first,
+       are checked against the model in the order seen.
 
 .. list-table:: Pipeline model
    :header-rows: 1
@@ -389,13 +405,15 @@ and the others are still to be written.
        was not pinned at the start of the cycle ("back-invalidation data
        would land in another line's way").
      - 14
-     - ``test_lp1_victim_way_pinned``. Fill one filter set with lines held
-       by clusters, one of them UD in a cluster and also in the SLC, and
-       arrange the SLC replacement order so that this line's SLC way is the
-       next fill victim. Then read a new line of the set so that the UD
-       line is the filter victim. Expected: the fill takes another way or
-       none, the back-invalidation writes the dirty line into its own way,
-       and later reads of both lines return their latest values.
+     - ``test_lp1_victim_way_pinned``. The victim line is UD in cluster 0
+       and held in the SLC in way 0, the only way its region may fill. The
+       other seven lines of its filter set sit in the other ways. A read of
+       a new line of the same region and set evicts it. Expected: the
+       back-invalidation writes the dirty line into its own way, and the
+       new line does not allocate, so the next read of the victim line
+       needs no DRAM read and the next read of the new line does. The way
+       mask stands in for the SLC replacement order. This test fails and
+       is listed as a known issue.
    * - LP-2
      - Entry P (ReadShared L1) has passed lookup. In the cycle P finishes
        with L1, a ReadShared of L1 from the other cluster is admitted. The
@@ -403,21 +421,24 @@ and the others are still to be written.
        had at the start of the cycle, so the new entry waits for ever ("every
        waiting entry can still be released").
      - 15
-     - ``test_lp2_admit_as_line_frees``. A cluster delays its CompAck for
-       a read of L so that the line is freed in the admission cycle of
-       another cluster's read of L. Sweep the CompAck over a few cycles
-       either side. Expected: the second read completes at every offset.
+     - ``test_lp2_admit_as_line_frees``. A cluster reads L and delays its
+       CompAck by 1 to 8 cycles, and another cluster sends a read of L 0 to
+       7 cycles after the first read's last data beat, in 64 trials.
+       Expected: the second read completes at every offset with the
+       model's result, and its snoop comes after the first CompAck.
    * - LP-3
      - Entry X (ReadShared L0) is in stage 2 and evicts L1 in the cycle
        entry P, which has passed lookup on L1, finishes with it. The
        back-invalidation is placed behind P and never released, so X never
        retires.
      - 16
-     - ``test_lp3_backinval_as_line_frees``. Time the CompAck of a read of
-       L1 so that L1 is freed in the cycle a read of L0 in the same full
-       filter set is in stage 2 and evicts L1. Sweep over a few cycles.
-       Expected: the back-invalidation runs, the read of L0 completes, and
-       a later read of L1 completes.
+     - ``test_lp3_backinval_as_line_frees``. L1 is the next victim of a
+       full filter set and dirty in cluster 0. Cluster 1 reads L1 with a
+       CompAck delay of 1, 4 or 8 cycles, and cluster 3 sends a read of L0
+       of the same set 0 to 14 cycles after cluster 1's snoop, in 24
+       trials. Expected: the back-invalidation runs in both holders after
+       the CompAck, both reads complete with the model's results, and a
+       later read of L1 returns cluster 0's data.
    * - LP-4
      - A ReadShared of L1 is admitted with no match and is chosen for stage
        0 in the cycle X's stage 2 evicts L1. The re-wait compare sees only
@@ -425,11 +446,15 @@ and the others are still to be written.
        is both sent back and issued, and it looks up L1 while the
        back-invalidation runs ("lookup of an entry that still waits").
      - 17
-     - ``test_lp4_issue_in_eviction_cycle``. Make X wait behind an earlier
-       read of L0 and time that read's CompAck so that X's stage 2 falls in
-       the cycle a read of L1 is issued into stage 0. Expected: the read of
-       L1 looks up after the back-invalidation, and the cluster that held L1
-       UD is invalidated first, so the reader gets its data.
+     - ``test_lp4_issue_in_eviction_cycle``. An earlier read of L0 would
+       allocate L0 itself, so X waits behind the back-invalidation of L0
+       instead and then evicts L1, which is UD in cluster 0. The holder of
+       L0 answers after 10 to 22 cycles, which moves X's lookup over every
+       phase of the slot in which a read R of L1 is admitted, and R is sent
+       so that it enters the pipeline near that lookup. Expected: R gets
+       cluster 0's data, from its own snoop when it looked up before the
+       eviction, or from the home after the back-invalidation. Both orders
+       occur in the 26 trials.
    * - LP-5
      - A ReadShared of L1 is admitted in the cycle X's stage 2 evicts L1.
        The admission compare cannot see the back-invalidation yet, and its
@@ -437,7 +462,6 @@ and the others are still to be written.
        while the back-invalidation to the cluster that holds L1 still runs
        ("access to a line ahead of its back-invalidation").
      - 18
-     - ``test_lp5_admit_in_eviction_cycle``. As LP-4, but timed so that the
-       read of L1 is admitted in the cycle X is in stage 2. Expected: the
-       read waits behind the back-invalidation and gets the data of the
-       cluster that held L1 UD.
+     - ``test_lp5_admit_in_eviction_cycle``. As LP-4, with R sent 2 to 8
+       cycles later, so that its admission falls near X's lookup, in 39
+       trials. Expected as for LP-4.
