@@ -2,20 +2,12 @@
 
 import cocotb
 
-from lib.steps import expect_equal, final_image, own_snoops, shared_line, start
-from model.encodings import Err, Req, State
+from lib.steps import expect_equal, expect_outcome, final_image, own_snoops, shared_line, start
+from model.encodings import Req
 
 COMPACK_DELAYS = range(1, 9)
 SEND_OFFSETS = range(0, 8)
 TRIAL_LIMIT = 800
-
-
-def check_outcome(env, what, txn, outcome):
-    expect_equal(env, f"{what} error", txn.err, outcome.err)
-    expect_equal(env, f"{what} state", txn.state, outcome.state if outcome.err == Err.OKAY else State.I)
-    expect_equal(env, f"{what} with data", txn.with_data, outcome.with_data)
-    if outcome.with_data and txn.data != outcome.data:
-        env.fail(f"{what} data: expected {outcome.data[:16].hex()}.., seen {txn.data[:16].hex()}..")
 
 
 async def trial(env, number, compack_delay, send_offset):
@@ -43,7 +35,7 @@ async def trial(env, number, compack_delay, send_offset):
     for cluster, request, txn in ((first_index, Req.READ_SHARED, early), (second_index, opcode, late)):
         outcome = env.model.cluster_request(cluster, request, line)
         what = f"trial {number} cluster {cluster} {request.name} of {line:#x}"
-        check_outcome(env, what, txn, outcome)
+        expect_outcome(env, what, txn, outcome)
         expect_equal(env, f"{what} snoops", own_snoops(env, txn.issue_cycle, txn.end_cycle, line), outcome.snoops)
     expect_equal(env, f"trial {number} second snoop after the CompAck",
                  all(snoop.cycle > early.compack_cycle for _, snoop in env.snoops_between(late.issue_cycle, None, line)),

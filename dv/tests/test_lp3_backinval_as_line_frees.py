@@ -3,8 +3,8 @@
 import cocotb
 
 from lib.cluster_agent import SnoopPlan
-from lib.steps import cluster_step, expect_equal, final_image, own_snoops, shared_line, start
-from model.encodings import Err, Req, Snp, State, tagged_line
+from lib.steps import cluster_step, expect_equal, expect_outcome, final_image, own_snoops, shared_line, start
+from model.encodings import Req, Snp, tagged_line
 
 FILTER_SETS = 512
 FILTER_WAYS = 8
@@ -13,14 +13,6 @@ ANSWER_DELAY = 4
 COMPACK_DELAYS = (1, 4, 8)
 SEND_OFFSETS = range(0, 16, 2)
 TRIAL_LIMIT = 800
-
-
-def check_outcome(env, what, txn, outcome):
-    expect_equal(env, f"{what} error", txn.err, outcome.err)
-    expect_equal(env, f"{what} state", txn.state, outcome.state if outcome.err == Err.OKAY else State.I)
-    expect_equal(env, f"{what} with data", txn.with_data, outcome.with_data)
-    if outcome.with_data and txn.data != outcome.data:
-        env.fail(f"{what} data: expected {outcome.data[:16].hex()}.., seen {txn.data[:16].hex()}..")
 
 
 def back_invalidations(env, line, since):
@@ -65,7 +57,7 @@ async def trial(env, number, compack_delay, send_offset):
     for cluster, txn in ((READER, held), (ALLOCATOR, allocation)):
         outcome = env.model.cluster_request(cluster, Req.READ_SHARED, txn.line)
         what = f"trial {number} cluster {cluster} ReadShared of {txn.line:#x}"
-        check_outcome(env, what, txn, outcome)
+        expect_outcome(env, what, txn, outcome)
         expect_equal(env, f"{what} snoops", own_snoops(env, txn.issue_cycle, txn.end_cycle, txn.line),
                      outcome.snoops)
     expect_equal(env, f"trial {number} filter victim", outcome.back_invalidation, (victim, {OWNER, READER}))

@@ -3,8 +3,8 @@
 import cocotb
 
 from lib.cluster_agent import SnoopPlan
-from lib.steps import cluster_step, expect_equal, final_image, shared_line, start
-from model.encodings import Err, Req, Snp, State, tagged_line
+from lib.steps import cluster_step, expect_equal, expect_outcome, final_image, shared_line, start
+from model.encodings import Req, Snp, State, tagged_line
 
 CLEANER, OWNER, SHARER = 0, 1, 2
 
@@ -19,14 +19,6 @@ ROUNDS = [
     (False, "request", 3),
     (True, "request", 9),
 ]
-
-
-def check_outcome(env, what, txn, outcome):
-    expect_equal(env, f"{what} error", txn.err, outcome.err)
-    expect_equal(env, f"{what} state", txn.state, outcome.state if outcome.err == Err.OKAY else State.I)
-    expect_equal(env, f"{what} with data", txn.with_data, outcome.with_data)
-    if outcome.with_data and txn.data != outcome.data:
-        env.fail(f"{what} data: expected {outcome.data[:16].hex()}.., seen {txn.data[:16].hex()}..")
 
 
 async def run_round(env, number, dirty, mode, cycles):
@@ -79,7 +71,7 @@ async def run_round(env, number, dirty, mode, cycles):
     expected_snoops = []
     for cluster, request, txn in order:
         outcome = env.model.cluster_request(cluster, request, line)
-        check_outcome(env, f"round {number} cluster {cluster} {request.name} of {line:#x}", txn, outcome)
+        expect_outcome(env, f"round {number} cluster {cluster} {request.name} of {line:#x}", txn, outcome)
         expected_snoops += sorted(outcome.snoops.items())
         if request == Req.CLEAN_UNIQUE:
             clean_unique_outcome = outcome

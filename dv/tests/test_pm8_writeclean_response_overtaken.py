@@ -2,8 +2,8 @@
 
 import cocotb
 
-from lib.steps import cluster_step, expect_equal, final_image, own_snoops, shared_line, start
-from model.encodings import Err, Req, State, tagged_line
+from lib.steps import cluster_step, expect_equal, expect_outcome, final_image, own_snoops, shared_line, start
+from model.encodings import Req, State, tagged_line
 
 HOLD_LIMIT = 300
 SNOOP_WAIT = 600
@@ -21,14 +21,6 @@ ROUNDS = [
     (3, 2, Req.READ_UNIQUE, "request", 24),
     (2, 3, Req.READ_SHARED, "request", 40),
 ]
-
-
-def check_outcome(env, what, txn, outcome):
-    expect_equal(env, f"{what} error", txn.err, outcome.err)
-    expect_equal(env, f"{what} state", txn.state, outcome.state if outcome.err == Err.OKAY else State.I)
-    expect_equal(env, f"{what} with data", txn.with_data, outcome.with_data)
-    if outcome.with_data and txn.data != outcome.data:
-        env.fail(f"{what} data: expected {outcome.data[:16].hex()}.., seen {txn.data[:16].hex()}..")
 
 
 async def run_round(env, number, writer_index, requester_index, opcode, anchor, offset):
@@ -91,7 +83,7 @@ async def run_round(env, number, writer_index, requester_index, opcode, anchor, 
         order.reverse()
     for cluster, request, txn in order:
         outcome = env.model.cluster_request(cluster, request, line)
-        check_outcome(env, f"round {number} cluster {cluster} {request.name} of {line:#x}", txn, outcome)
+        expect_outcome(env, f"round {number} cluster {cluster} {request.name} of {line:#x}", txn, outcome)
         if request == opcode:
             expect_equal(env, f"round {number} snoops", own_snoops(env, start_cycle, txn.end_cycle, line),
                          outcome.snoops)

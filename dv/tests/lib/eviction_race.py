@@ -1,22 +1,14 @@
 """A read of a filter victim line that meets the lookup which evicts it."""
 
-from model.encodings import Err, Req, Snp, State, tagged_line
+from model.encodings import Req, Snp, tagged_line
 
 from .cluster_agent import SnoopPlan
-from .steps import cluster_step, expect_equal, own_snoops, shared_line
+from .steps import cluster_step, expect_equal, expect_outcome, own_snoops, shared_line
 
 FILTER_SETS = 512
 FILTER_WAYS = 8
 OWNER, WAITER, FILLER, HOLDER = 0, 1, 2, 3
 TRIAL_LIMIT = 800
-
-
-def check_outcome(env, what, txn, outcome):
-    expect_equal(env, f"{what} error", txn.err, outcome.err)
-    expect_equal(env, f"{what} state", txn.state, outcome.state if outcome.err == Err.OKAY else State.I)
-    expect_equal(env, f"{what} with data", txn.with_data, outcome.with_data)
-    if outcome.with_data and txn.data != outcome.data:
-        env.fail(f"{what} data: expected {outcome.data[:16].hex()}.., seen {txn.data[:16].hex()}..")
 
 
 def back_invalidations(env, line, since):
@@ -78,7 +70,7 @@ async def eviction_race(env, number, answer_delay, send_offset):
     for cluster, line, txn in order:
         outcome = env.model.cluster_request(cluster, Req.READ_SHARED, line)
         what = f"trial {number} cluster {cluster} ReadShared of {line:#x}"
-        check_outcome(env, what, txn, outcome)
+        expect_outcome(env, what, txn, outcome)
         expect_equal(env, f"{what} snoops", own_snoops(env, txn.issue_cycle, txn.end_cycle, line), outcome.snoops)
         if txn is waiter:
             expect_equal(env, f"trial {number} eviction by X", (outcome.back_invalidation or (None,))[0], second)

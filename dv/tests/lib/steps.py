@@ -78,6 +78,15 @@ def expect_equal(env, what, seen, expected):
         env.fail(f"{what}: expected {shown(expected)}, seen {shown(seen)}")
 
 
+def expect_outcome(env, what, txn, outcome):
+    """Error, granted state and data of a finished cluster request against the model."""
+    expect_equal(env, f"{what} error", txn.err, outcome.err)
+    expect_equal(env, f"{what} state", txn.state, outcome.state if outcome.err == Err.OKAY else State.I)
+    expect_equal(env, f"{what} with data", txn.with_data, outcome.with_data)
+    if outcome.with_data and txn.data != outcome.data:
+        env.fail(f"{what} data: expected {outcome.data[:16].hex()}.., seen {txn.data[:16].hex()}..")
+
+
 def own_snoops(env, start, end, line):
     """Snoops of the transaction's own round, as {cluster: opcode}."""
     found = {}
