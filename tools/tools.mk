@@ -20,5 +20,12 @@ define synth_lint
 gatesyn lint --top $(1) --rules chip --no-latches $(foreach file,$(3),--ours $(file)) --lists $(4) $(2)
 endef
 
+# Synthesis: $(call synth_run,TOP,FILE_LIST,OUT_DIR,NAME=VALUE ..) writes
+# OUT_DIR/TOP.v. Libraries, LEF, barred cells and the SDC come from the
+# layout variables that syn/settings.mk exports.
+define synth_run
+gatesyn tools/synth.tcl $(1) $(2) $(3) $(4)
+endef
+
 # Versions, as each tool prints them
 TOOL_VERSIONS_CMD := poppy --version; gatesyn --version; laypnr --version; eqcheck --version

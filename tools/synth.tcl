@@ -1,0 +1,57 @@
+# Synthesis of one top for the slow corner: gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR [NAME=VALUE ..]
+# Libraries, LEF, barred cells and the SDC come from the layout variables of syn/settings.mk.
+
+lassign $argv top file_list out_dir
+set params [lrange $argv 3 end]
+
+foreach name {SLOW_LIB_FILES ADDITIONAL_SLOW_LIBS TECH_LEF SC_LEF ADDITIONAL_LEFS DONT_USE_CELLS SDC_FILE} {
+  if {![info exists ::env($name)] || [string trim $::env($name)] eq ""} {
+    puts stderr "ERROR: $name is not set"
+    exit 1
+  }
+}
+
+# Standard cells first, since the first library sets the units
+read_liberty {*}$::env(SLOW_LIB_FILES)
+read_liberty {*}$::env(ADDITIONAL_SLOW_LIBS)
+set_dont_use $::env(DONT_USE_CELLS)
+read_lef $::env(TECH_LEF) $::env(SC_LEF) {*}$::env(ADDITIONAL_LEFS)
+
+# File list: +incdir+ lines and source files
+set list_file [open $file_list r]
+set includes {}
+set sources {}
+foreach line [split [read $list_file] "\n"] {
+  regsub {//.*$} $line {} line
+  set line [string trim $line]
+  if {$line eq ""} {
+    continue
+  }
+  if {[regexp {^\+incdir\+(.+)$} $line -> folder]} {
+    lappend includes -include $folder
+  } else {
+    lappend sources $line
+  }
+}
+close $list_file
+
+set parameter_words {}
+foreach param $params {
+  lappend parameter_words -parameter $param
+}
+
+read_rtl -top $top {*}$includes -define SLH_IHP_SRAM {*}$parameter_words {*}$sources
+set_design_rules -same_polarity
+set_thread_count 2
+read_sdc $::env(SDC_FILE)
+
+synthesize -effort medium
+
+puts "=== results ==="
+report_results
+puts "=== cells ==="
+report_cell_usage
+puts "=== estimate ==="
+report_estimate -path_count 4
+
+write_netlist $out_dir/$top.v
