@@ -8,6 +8,7 @@ TEST_LIST ?= dv/tests/list.txt
 PDK_ROOT  ?= /opt/pdk
 
 include tools/tools.mk
+include syn/settings.mk
 
 SHELL       := bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -170,6 +171,23 @@ model:
 	  else echo "model $$name: passed in $$((SECONDS - start)) s"; fi; \
 	done; \
 	exit $$failed
+
+# Synthesis of both builds at full size, then static timing of each netlist at
+# the slow and fast corners, and one summary of cells, area, macros and slack
+.PHONY: synth
+synth: $(addprefix synth-,$(BUILDS))
+	$(PYTHON) syn/read_reports.py $(addprefix $(BUILD_DIR)/synth/,$(BUILDS))
+
+synth-%:
+	@$(call check_list,rtl/$*.f)
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	@echo "synth $*: log in $(BUILD_DIR)/synth/$*/synth.log"
+	@$(call synth_run,$(TOP_$*),rtl/$*.f,$(BUILD_DIR)/synth/$*,$(SYNTH_PARAMS_$*)) \
+	  > $(BUILD_DIR)/synth/$*/synth.log 2>&1 || { tail -n 20 $(BUILD_DIR)/synth/$*/synth.log; exit 1; }
+	@echo "sta $*: log in $(BUILD_DIR)/synth/$*/sta.log"
+	@STA_NETLIST=$(BUILD_DIR)/synth/$*/$(TOP_$*).v STA_TOP=$(TOP_$*) \
+	  sta -no_init -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/synth/$*/sta.log 2>&1 \
+	  || { tail -n 20 $(BUILD_DIR)/synth/$*/sta.log; exit 1; }
 
 tool-versions:
 	@$(TOOL_VERSIONS_CMD)
