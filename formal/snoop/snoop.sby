@@ -23,7 +23,6 @@ sim -clock clk_i -n 1 -w slh_snoop_formal
 opt -full
 techmap
 opt -fast
-opt_dff -sat
 opt -full
 
 [files]
