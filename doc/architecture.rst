@@ -122,6 +122,34 @@ the tracker entry as ARID and writes in order on one write ID. While a line
 is on its way to DRAM, it stays visible to reads in the victim buffer or the
 write queue.
 
+Maintenance engine
+~~~~~~~~~~~~~~~~~~
+
+The maintenance engine is requester 8 and behaves like a port that makes
+up its own requests. A command from the registers feeds a line source,
+which either counts through an address range or walks the SLC tags. The
+walk asks the lookup pipeline for one tag set at a time and gets it in
+cycles where no tracker lookup is accepted and the tag write buffer is
+empty, so it never delays a transaction and never starves the buffer's
+drain. The set comes back two cycles later through the same forwarding as
+a lookup, so it is the newest image of the set. We register it, compare the
+eight tags with the region range or the way mask, and hand the matches on
+one per cycle.
+
+Each line becomes an ordinary request of class CleanShared, clean to
+physical storage, CleanInvalid, MakeInvalid, SLC clean or SLC clean and
+invalidate. The engine offers it to the scheduler like a port head and
+keeps a small table of the lines it has in the tracker, indexed by the
+transaction tag. The table has one row for every tracker entry the engine
+can get (its reserved entry and the pool) plus one for the offered head, so
+the engine never waits for a row. Lines of one command are all different,
+so there is never a second operation on a line in flight. The two SLC
+classes read the line from the SLC when it is dirty and put it into the
+memory write queue, then finish with the line. For clean to physical
+storage we watch the memory port's write responses of requester 8 and
+match them by line, which is how a DRAM write error reaches the engine's
+error log.
+
 Examples
 --------
 

@@ -1217,6 +1217,302 @@ regions (time critical = 0) also may not fill the ways in ``LOCKED_WAYS``.
 When no allowed way is free of pending work, the access does not allocate.
 A read then returns without filling, and a write goes to DRAM.
 
+Maintenance engine
+------------------
+
+The maintenance engine is requester 8. Software gives it one command at a
+time through the registers at 0xC00, and the engine turns the command into
+line operations. Each line operation is an ordinary transaction of requester
+8. It is admitted in the engine's slots (slot 31 of both reset tables) or in
+reclaimed slots, runs in the engine's reserved tracker entry or a pool
+entry, is checked against the region table and is serialized with every
+other transaction on its line. The engine keeps several line operations in
+flight, never two on one line, and issues them in walk order.
+
+Operations
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 22 40
+
+   * - ``op``
+     - Operation
+     - Lines
+     - Line operation
+   * - 0
+     - Clean to the point of coherence
+     - ``START`` to ``END``
+     - As CleanShared
+   * - 1
+     - Clean to physical storage
+     - ``START`` to ``END``
+     - As clean to physical storage
+   * - 2
+     - Clean and invalidate
+     - ``START`` to ``END``
+     - As CleanInvalid
+   * - 3
+     - Invalidate
+     - ``START`` to ``END``
+     - As MakeInvalid
+   * - 4
+     - SLC clean by region
+     - Dirty SLC lines in the region's range
+     - SLC clean
+   * - 5
+     - SLC clean and invalidate by region
+     - Valid SLC lines in the region's range
+     - SLC clean and invalidate
+   * - 6
+     - SLC clean by partition
+     - Dirty SLC lines in the ways of ``way_mask``
+     - SLC clean
+   * - 7
+     - SLC clean and invalidate by partition
+     - Valid SLC lines in the ways of ``way_mask``
+     - SLC clean and invalidate
+
+Operations 0 to 3 are by address. They run one line operation for every
+line from ``START`` to ``END`` inclusive, in ascending order, whether the
+line is cached anywhere or not. If ``END`` is below ``START`` the command
+has no line and ends at once.
+
+Operations 4 to 7 walk the SLC tags. The engine reads every SLC set once,
+from set 0 upwards, in cycles the lookup pipeline leaves free, and queues
+the matching lines of each set in way order. A region walk matches a line
+whose address lies in ``[REGION_BASE, REGION_LIMIT]`` of region
+``MAINT_OP.region``, with base and limit as they were when the command
+started. A partition walk matches a line held in one of the ways set in
+``MAINT_OP.way_mask``, whatever its address and whether the way is locked
+or not. A zero way mask matches nothing.
+
+A by-address line operation of requester 8 snoops and writes the filter
+exactly as the cluster request of the same class in `Request classes`_,
+where requester 8 is never present and never owner. The SLC line
+operations never snoop and never read or write the filter. Every line
+operation acts on the state of its line at its own lookup, so a line that
+has changed since it was queued is treated as it is then. The table gives
+the effect of each operation on a line in a shareable region.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Line before
+     - Clean to PoC (0)
+     - Clean to physical storage (1)
+     - Clean and invalidate (2)
+     - Invalidate (3)
+   * - Clean, or absent
+     - No change
+     - No change. The response waits for every DRAM write of the line
+       queued before it (see `Request classes`_).
+     - Every cluster copy invalidated
+     - Every cluster copy invalidated
+   * - Dirty in a cluster (owner in UD or SD)
+     - The owner is sent SnpCleanInvalid and its data is written into the
+       SLC, dirty. Other sharers keep SC.
+     - As clean to PoC, then the SLC line is written to DRAM and left
+       clean
+     - Every cluster copy invalidated, the dirty data written into the
+       SLC, dirty
+     - Every cluster copy invalidated, the dirty data dropped. The SLC or
+       DRAM copy remains the value of the line.
+   * - Dirty in the SLC only
+     - No change
+     - The SLC line is written to DRAM and left clean
+     - No change in the SLC
+     - No change in the SLC
+   * - Dirty in a cluster and in the SLC
+     - Cluster data merged into the SLC line, which stays dirty
+     - Cluster data merged into the SLC, then exactly one DRAM write of
+       the merged line
+     - Cluster data merged into the SLC line, every cluster copy
+       invalidated
+     - Cluster data dropped, every cluster copy invalidated, the dirty SLC
+       line stays
+   * - Shared by several clusters
+     - The owner (UC, SD or none) is sent SnpCleanInvalid, other sharers
+       keep SC
+     - As clean to PoC, then as the row of its SLC state
+     - Every cluster copy invalidated
+     - Every cluster copy invalidated
+
+Any owner, clean or dirty, loses its copy to clean to PoC, because the
+request class sends it SnpCleanInvalid. Dirty cluster data that goes to the
+SLC allocates a way under the region's way mask and class like any write,
+and goes to the memory write queue when no way can be allocated. In a
+private region, and in the pool build, the filter is not used, so
+operations 0, 2 and 3 change nothing and operation 1 only writes a dirty
+SLC line to DRAM.
+
+.. list-table:: SLC line operations
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Line at its lookup
+     - SLC clean
+     - SLC clean and invalidate
+   * - Dirty in the SLC
+     - Copied to the memory write queue, way left clean
+     - Copied to the memory write queue, way invalidated
+   * - Clean in the SLC
+     - No change
+     - Way invalidated
+   * - No longer in the SLC
+     - No change
+     - No change
+
+An SLC line operation finishes with its line, and completes, once its copy
+is in the memory write queue. It does not wait for the DRAM write
+response, and a DRAM write error of that copy is reported only as any other
+DRAM write error (``IRQ_STATUS[2]`` and the log). Cluster copies are not
+touched, because the SLC is not inclusive. A cluster that holds the line
+dirty keeps it dirty, and its later write-back fills the SLC again.
+
+Lines that change while a command runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A walk sees each set as it is in the cycle it reads it. A line filled into
+a set before the walk reads that set is queued, and a line filled after is
+not. A queued line that is evicted before its line operation runs is
+written to DRAM by the eviction, and its line operation then finds it
+absent. A line that is written after its own line operation is dirty again
+when the command ends. So a command only guarantees the state of lines that
+no other requester writes while it runs. For example, after an SLC clean
+and invalidate of region 2 with no other traffic to region 2, every read of
+region 2 misses the SLC.
+
+Registers
+~~~~~~~~~
+
+The registers are at offsets 0xC00 to 0xC28, and every other offset from
+0xC00 to 0xCFF gives PSLVERR. They can be accessed from the first cycle
+after reset. The command registers (``MAINT_OP`` to ``MAINT_END_HI``) can be
+written at any time. A start copies them, so a write while a command runs
+only prepares the next command.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 9 61
+
+   * - Offset
+     - Name
+     - Access
+     - Fields, all reset to 0
+   * - 0xC00
+     - ``MAINT_OP``
+     - RW
+     - [2:0] ``op``, [11:8] ``region``, [23:16] ``way_mask``
+   * - 0xC04
+     - ``MAINT_START_LO``
+     - RW
+     - [31:6] address bits 31:6 of the first line
+   * - 0xC08
+     - ``MAINT_START_HI``
+     - RW
+     - [7:0] address bits 39:32 of the first line
+   * - 0xC0C
+     - ``MAINT_END_LO``
+     - RW
+     - [31:6] address bits 31:6 of the last line
+   * - 0xC10
+     - ``MAINT_END_HI``
+     - RW
+     - [7:0] address bits 39:32 of the last line
+   * - 0xC14
+     - ``MAINT_CMD``
+     - WO
+     - [0] ``start``, [1] ``abort``. Reads as 0.
+   * - 0xC18
+     - ``MAINT_STATUS``
+     - RO
+     - [0] ``busy``, [1] ``done``, [2] ``aborted``, [3] ``refused``,
+       [4] ``error``
+   * - 0xC1C
+     - ``MAINT_LINES``
+     - RO
+     - [31:0] line operations completed in the current or last command
+   * - 0xC20
+     - ``MAINT_ERRORS``
+     - RO
+     - [31:0] line operations that failed in the current or last command
+   * - 0xC24
+     - ``MAINT_ERROR_LO``
+     - RO
+     - [31:6] address bits 31:6 of the first failing line, [1:0] its cause
+   * - 0xC28
+     - ``MAINT_ERROR_HI``
+     - RO
+     - [7:0] address bits 39:32 of the first failing line
+
+A write of ``MAINT_CMD`` with byte 0 enabled acts in the clock edge of its
+APB access. While the engine is idle, ``start`` = 1 starts a command and
+``abort`` is ignored. While a command runs, ``start`` = 1 is refused and
+sets ``refused``, and ``abort`` = 1 aborts the command. A refused start is
+never queued. An accepted start sets ``busy``, clears ``done``,
+``aborted``, ``refused``, ``error``, ``MAINT_LINES``, ``MAINT_ERRORS`` and
+the error log, and copies the command registers. A start before
+``STATUS.init_done`` is accepted, and its first line operation waits for
+initialization.
+
+A command ends when it has no line left to issue and every line operation
+it issued has completed. Its end clears ``busy``, sets ``done`` and sets
+``IRQ_STATUS[5]``. ``MAINT_LINES`` counts every completed line operation,
+failed ones included, so at the end of a command that was not aborted it is
+the number of lines of the command. Both counters stop at 0xFFFFFFFF.
+
+Abort
+~~~~~
+
+An abort stops the command from issuing further line operations. The
+line operation that is already offered to admission, if any, is still
+admitted, and every admitted one runs to completion. The command then ends
+as above, with ``aborted`` = 1. The lines it completed are exactly the first
+``MAINT_LINES`` lines of its walk order, and the rest are untouched. For
+operations 0 to 3 these are the lines from ``START`` to ``START +
+64 * (MAINT_LINES - 1)``. Nothing is left half done, because a line
+operation is never stopped once admitted.
+
+Errors
+~~~~~~
+
+A line operation fails when its line is in no enabled region (cause 3),
+when its region's host mask excludes requester 8 or one of its snoops
+times out (cause 2), or, for clean to physical storage, when DRAM answers
+its write with an error (cause 1). The cause is the ``resp_err_e`` value.
+A line operation that fails in admission has no effect on its line. A
+failure is counted in ``MAINT_ERRORS``, the first one of a command is
+logged in ``MAINT_ERROR_LO`` and ``MAINT_ERROR_HI``, ``error`` is set, and
+``IRQ_STATUS[6]`` is set in the cycle the failing line operation completes.
+The command goes on with its next line.
+
+Mode changes and reset
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event while a command runs
+     - Outcome
+   * - Schedule table swap
+     - The command goes on. Its later line operations are admitted in the
+       engine's slots of the new table, or in reclaimed slots. With no slot
+       of its own and no idle slot, the command waits.
+   * - Region table write
+     - Every line operation is checked against the region table at its own
+       admission, so later line operations see the new regions. A region
+       walk keeps the base and limit it copied at its start.
+   * - ``LOCKED_WAYS`` write
+     - Later fills of dirty cluster data follow the new value. A partition
+       walk keeps its own way mask.
+   * - Reset
+     - The command is lost, and every maintenance register returns to 0
+       with no interrupt. Lines completed before the reset keep whatever
+       DRAM had acknowledged, as in `Reset and initialization`_.
+
 Register map
 ------------
 
@@ -1269,7 +1565,7 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
      - ``IRQ_STATUS``
      - W1C
      - [0] snoop timeout, [1] CompAck timeout, [2] DRAM write error, [3] DRAM
-       read error
+       read error, [5] maintenance done, [6] maintenance error
    * - 0x020
      - ``IRQ_ENABLE``
      - RW
@@ -1314,10 +1610,11 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
      - reserved
      - Snoop timeout, CompAck timeout, lost line and DRAM error logs. Read as
        zero in this release.
-   * - 0xC00 to 0xCFF
+   * - 0xC00 to 0xC28
      - Maintenance
-     - reserved
-     - Maintenance engine commands. Read as zero in this release.
+     - RW, WO, RO
+     - Command, status, counters and error log, listed in `Maintenance
+       engine`_
 
 ``IRQ_STATUS`` bits are set by their events whatever ``IRQ_ENABLE`` holds,
 and an event in the same cycle as a clearing write wins.
@@ -1390,6 +1687,12 @@ requests can meet on one address or resource.
    * - Request after a clean to physical storage on the same line
      - It proceeds once the line is in the write queue, before the DRAM
        write response. A later read sees the latest data.
+   * - Maintenance line operation and another request, same line
+     - Serialized in admission order like any two requesters. The engine
+       keeps at most one line operation per line in flight.
+   * - Maintenance command written while one runs
+     - The start is refused and ``MAINT_STATUS.refused`` is set. The running
+       command is not affected.
    * - Table swap with transactions in flight
      - Admitted transactions are not affected. The new table applies from
        the next slot 0.

@@ -200,10 +200,19 @@ slot 31.
 
 The requirement for the first case is at most 384 cycles, which leaves 7
 cycles of margin. For the engine the service term is its own line operation
-(``Hm`` = 40) and no other maintenance operation can be ahead of it. Clean
-to physical storage issued by the engine also waits for the writes queued
-ahead of it on the single DRAM write ID. That term is not derived yet and
-will be added with the maintenance engine.
+(``Hm`` = 40) and no other maintenance operation can be ahead of it.
+
+``Hm`` is the longest that one engine line operation holds its line. A
+by-address operation runs the lookup (3), at most one snoop round to the
+present clusters (32), and writes any dirty snoop data into the SLC or the
+write queue (5). An SLC clean reads the SLC line instead of snooping and
+finishes with the line once the copy is in the write queue, which fits in
+the same 40 cycles. Clean to physical storage also finishes with its line
+at the write queue. Its own completion, and so the engine's latency for it,
+further waits for the DRAM write response behind every write queued ahead
+of it on the single write ID. That wait depends on the write queue's
+occupancy and is not part of the 579-cycle figure. The engine's other line
+operations are measured against 579.
 
 Across a table swap
 -------------------
