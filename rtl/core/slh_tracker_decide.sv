@@ -111,6 +111,10 @@ module slh_tracker_decide
       drop_o = superseded_i && result_i.slc_fill;
     end else if (op_i == OpEvict) begin
       state_o = StateI;
+    end else if (is_slc_clean(op_i)) begin
+      // The lookup already cleaned or invalidated the way, and the dirty
+      // line read from it goes to the write queue
+      write_o = result_i.slc_dirty;
     end else if (op_i == OpCleanPhysical) begin
       // Cluster data is merged into the SLC first, then exactly one DRAM write
       // carries the newest line, the snoop data or else the SLC line

@@ -16,9 +16,13 @@ package slh_tracker_pkg;
     return (op == OpWriteBackFull) || (op == OpWriteCleanFull);
   endfunction
 
+  function automatic logic is_slc_clean(op_e op);
+    return (op == OpSlcClean) || (op == OpSlcCleanInval);
+  endfunction
+
   // Reads the SLC line when it is dirty there, to copy it to DRAM
   function automatic logic reads_slc(op_e op, logic lost, logic slc_dirty);
-    return is_read(op, lost) || ((op == OpCleanPhysical) && slc_dirty);
+    return is_read(op, lost) || (((op == OpCleanPhysical) || is_slc_clean(op)) && slc_dirty);
   endfunction
 
   function automatic logic takes_buffer(op_e op);
