@@ -4,6 +4,7 @@ rtl/adm/slh_adm_pkg.sv
 rtl/core/slh_core_pkg.sv
 rtl/core/slh_tracker_pkg.sv
 rtl/port/slh_io_pkg.sv
+rtl/maint/slh_maint_pkg.sv
 rtl/common/slh_rst_sync.sv
 rtl/common/slh_fifo.sv
 rtl/common/slh_rr_arb.sv
@@ -35,5 +36,8 @@ rtl/core/slh_tracker.sv
 rtl/core/slh_snoop.sv
 rtl/core/slh_slc_data.sv
 rtl/core/slh_mem_port.sv
+rtl/maint/slh_maint_regs.sv
+rtl/maint/slh_maint_source.sv
+rtl/maint/slh_maint.sv
 rtl/top/slh_home_core.sv
 rtl/top/slh_hn_top.sv

@@ -86,6 +86,9 @@ module slh_filter
     end
   end
 
+  // Only the SLC tags are walked
+  logic unused_buffer_empty;
+
   slh_lookup_store #(
       .Sets       (Sets),
       .Width      (RowWidth),
@@ -95,6 +98,7 @@ module slh_filter
       .rst_ni      (rst_ni),
       .init_done_o (init_done_o),
       .ready_o     (ready_o),
+      .empty_o     (unused_buffer_empty),
       .read_i      (read_i),
       .read_set_i  (read_set_i),
       .data_o      (read_row_bits),

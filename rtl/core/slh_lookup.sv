@@ -44,6 +44,14 @@ module slh_lookup
 
     input slc_way_mask_t locked_ways_i,
 
+    // SLC tag walk. A set is read in a cycle that accepts no request and
+    // finds the tag write buffer empty, and comes back two cycles later.
+    input  logic                                        walk_req_i,
+    input  logic         [$clog2(slc_sets(SlcKib))-1:0] walk_set_i,
+    output logic                                        walk_ready_o,
+    output logic                                        walk_valid_o,
+    output slc_tag_set_t                                walk_set_o,
+
     output logic init_done_o
 );
 
@@ -83,9 +91,30 @@ module slh_lookup
   logic                          slc_init_done;
   logic                          slc_ready;
 
+
   assign init_done_o = filter_init_done && slc_init_done;
   assign req_ready_o = init_done_o && filter_ready && slc_ready;
   assign accept      = req_valid_i && req_ready_o;
+
+  // Tag walk
+  logic slc_buffer_empty;
+  logic walk_accept;
+  logic walk_stage1_q;
+  logic walk_stage2_q;
+
+  assign walk_ready_o = init_done_o && !accept && slc_buffer_empty;
+  assign walk_accept  = walk_req_i && walk_ready_o;
+  assign walk_valid_o = walk_stage2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_stage1_q <= 1'b0;
+      walk_stage2_q <= 1'b0;
+    end else begin
+      walk_stage1_q <= walk_accept;
+      walk_stage2_q <= walk_stage1_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,8 +207,9 @@ module slh_lookup
       .rst_ni         (rst_ni),
       .init_done_o    (slc_init_done),
       .ready_o        (slc_ready),
-      .read_i         (accept),
-      .read_set_i     (req_i.line[SlcSetWidth-1:0]),
+      .buffer_empty_o (slc_buffer_empty),
+      .read_i         (accept || walk_accept),
+      .read_set_i     (accept ? req_i.line[SlcSetWidth-1:0] : walk_set_i),
       .set_o          (slc_set),
       .write_i        (slc_write),
       .write_set_i    (line[SlcSetWidth-1:0]),
@@ -196,6 +226,9 @@ module slh_lookup
       .fill_found_o   (slc_fill_found),
       .fill_way_o     (slc_fill_way)
   );
+
+  // The walk reads its set in stage 2 like a lookup, with the same forwarding
+  assign walk_set_o = slc_set;
 
   // Compare
   logic          [FilterWays-1:0] filter_match;
@@ -512,6 +545,8 @@ module slh_lookup
 
   `SLH_ASSERT_INIT(recent_depth, RecentDepth >= 2)
   `SLH_ASSERT(ready_after_init, req_ready_o |-> init_done_o)
+  `SLH_ASSERT(one_read_per_cycle, !(accept && walk_accept))
+  `SLH_ASSERT(walk_apart_from_lookups, !(walk_stage2_q && stage2_valid_q))
   `SLH_ASSERT(init_stays_done, init_done_o |=> init_done_o)
   `SLH_ASSERT(filter_write_unique, filter_write |-> filter_lines_unique(filter_new.ways))
   `SLH_ASSERT(filter_write_owner_present, filter_write |-> filter_owners_present(filter_new.ways))

@@ -19,6 +19,7 @@ module slh_lookup_store #(
 
     output logic init_done_o,
     output logic ready_o,
+    output logic empty_o,
 
     // Stage 0
     input logic                read_i,
@@ -231,6 +232,8 @@ module slh_lookup_store #(
       end
     end
   end
+
+  assign empty_o    = buffer_valid_q == '0;
 
   assign data_o     = stage2_forward_q ? stage2_forward_data_q : stage2_ram_q;
   assign data_set_o = stage2_set_q;

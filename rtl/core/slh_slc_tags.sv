@@ -21,6 +21,7 @@ module slh_slc_tags
 
     output logic init_done_o,
     output logic ready_o,
+    output logic buffer_empty_o,
 
     // Stage 0
     input logic                read_i,
@@ -98,6 +99,7 @@ module slh_slc_tags
       .rst_ni      (rst_ni),
       .init_done_o (init_done_o),
       .ready_o     (ready_o),
+      .empty_o     (buffer_empty_o),
       .read_i      (read_i),
       .read_set_i  (read_set_i),
       .data_o      (read_row_bits),

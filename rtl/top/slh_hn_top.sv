@@ -109,15 +109,11 @@ module slh_hn_top
   logic        dram_read_error;
 
   // Maintenance window
-  // The maintenance engine is not built yet, so its window reads as zero and
-  // ignores writes.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic     maint_reg_valid;
-  reg_req_t maint_reg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg_rsp_t maint_reg_rsp;
-
-  assign maint_reg_rsp = '0;
+  logic        maint_reg_valid;
+  reg_req_t    maint_reg;
+  reg_rsp_t    maint_reg_rsp;
+  logic        maint_done;
+  logic        maint_error;
 
   slh_regs #(
       .Build        (Build),
@@ -153,8 +149,8 @@ module slh_hn_top
       .maint_reg_o       (maint_reg),
       .maint_reg_i       (maint_reg_rsp),
       .bound_violation_i (1'b0),
-      .maint_done_i      (1'b0),
-      .maint_error_i     (1'b0)
+      .maint_done_i      (maint_done),
+      .maint_error_i     (maint_error)
   );
 
   // Requester signals, indexed by requester number
@@ -274,10 +270,8 @@ module slh_hn_top
   end
 
   // Maintenance requester
-  // The maintenance engine is not built yet, so requester 8 offers nothing and
-  // its response outputs of the tracker stay unconnected.
-  assign adm_valid[MaintRequester]      = 1'b0;
-  assign adm_req[MaintRequester]        = '0;
+  // The engine inside the back end offers requester 8's head. It has no write
+  // data and sends no CompAck.
   assign buf_data[MaintRequester]       = '0;
   assign buf_strb[MaintRequester]       = '0;
   assign buf_superseded[MaintRequester] = 1'b0;
@@ -344,6 +338,7 @@ module slh_hn_top
   ) u_core (
       .clk_i             (clk_i),
       .rst_ni            (rst_n),
+      .maint_rst_ni      (rst_ni),
       .regions_i         (cfg.regions),
       .locked_ways_i     (cfg.locked_ways),
       .compack_timeout_i (cfg.compack_timeout),
@@ -386,9 +381,17 @@ module slh_hn_top
       .dram_r_valid_i    (dram_r_valid_i),
       .dram_r_ready_o    (dram_r_ready_o),
       .dram_r_i          (dram_r_i),
+      .maint_reg_valid_i (maint_reg_valid),
+      .maint_reg_i       (maint_reg),
+      .maint_reg_o       (maint_reg_rsp),
+      .maint_adm_valid_o (adm_valid[MaintRequester]),
+      .maint_adm_req_o   (adm_req[MaintRequester]),
+      .maint_adm_pop_i   (adm_pop[MaintRequester]),
       .compack_miss_o    (compack_miss),
       .dram_write_error_o(dram_write_error),
-      .dram_read_error_o (dram_read_error)
+      .dram_read_error_o (dram_read_error),
+      .maint_done_o      (maint_done),
+      .maint_error_o     (maint_error)
   );
 
   // Snoop engine

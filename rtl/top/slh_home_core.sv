@@ -3,7 +3,8 @@
 // A scheduled request passes the region stage into the tracker, which runs it
 // against the lookup pipeline, the SLC data banks and the memory port. The top
 // keeps its own port adapters, scheduler and registers, and the hn top attaches
-// the snoop engine to the round channels.
+// the snoop engine to the round channels. The maintenance engine sits here too,
+// because it walks the SLC tags through the lookup pipeline.
 `include "slh_assert.svh"
 
 module slh_home_core
@@ -16,6 +17,8 @@ module slh_home_core
 ) (
     input logic clk_i,
     input logic rst_ni,
+    // Top reset as it comes, for the maintenance engine and its registers
+    input logic maint_rst_ni,
 
     // Configuration
     input region_cfg_t   [NumRegions-1:0] regions_i,
@@ -69,10 +72,20 @@ module slh_home_core
     output logic     dram_r_ready_o,
     input  dram_r_t  dram_r_i,
 
+    // Maintenance engine: register window and admission of requester 8
+    input  logic     maint_reg_valid_i,
+    input  reg_req_t maint_reg_i,
+    output reg_rsp_t maint_reg_o,
+    output logic     maint_adm_valid_o,
+    output adm_req_t maint_adm_req_o,
+    input  logic     maint_adm_pop_i,
+
     // Status events
     output logic compack_miss_o,
     output logic dram_write_error_o,
-    output logic dram_read_error_o
+    output logic dram_read_error_o,
+    output logic maint_done_o,
+    output logic maint_error_o
 );
 
   localparam int unsigned VictimDepth = 4;
@@ -91,6 +104,7 @@ module slh_home_core
   line_addr_t                   write_error_line;
   line_addr_t                   read_error_line;
   /* verilator lint_on UNUSEDSIGNAL */
+
 
   // Region stage
   logic                         adm_valid;
@@ -203,7 +217,15 @@ module slh_home_core
       .compack_miss_o     (compack_miss_o)
   );
 
-  // Lookup pipeline
+  // Lookup pipeline, with the maintenance engine's tag walk
+  localparam int unsigned SlcSetWidth = $clog2(slc_sets(SlcKib));
+
+  logic                                         walk_req;
+  logic                       [SlcSetWidth-1:0] walk_set;
+  logic                                         walk_ready;
+  logic                                         walk_valid;
+  slh_core_pkg::slc_tag_set_t                   walk_tags;
+
   slh_lookup #(
       .Build        (Build),
       .SlcKib       (SlcKib),
@@ -225,6 +247,11 @@ module slh_home_core
       .waiting_i     (waiting),
       .entry_line_i  (entry_line),
       .locked_ways_i (locked_ways_i),
+      .walk_req_i    (walk_req),
+      .walk_set_i    (walk_set),
+      .walk_ready_o  (walk_ready),
+      .walk_valid_o  (walk_valid),
+      .walk_set_o    (walk_tags),
       .init_done_o   (init_done_o)
   );
 
@@ -295,11 +322,44 @@ module slh_home_core
       .read_error_line_o  (read_error_line)
   );
 
+  // Maintenance engine
+  // Only clean to physical storage asks for its write response, and the
+  // engine keeps one line operation per line, so the line names the row.
+  logic maint_write_done;
+
+  assign maint_write_done = mem_wr_done_valid && mem_wr_done.notify &&
+      (txn_requester[mem_wr_done.entry] == requester_t'(MaintRequester));
+
+  slh_maint #(
+      .Build (Build),
+      .SlcKib(SlcKib)
+  ) u_maint (
+      .clk_i             (clk_i),
+      .rst_ni            (maint_rst_ni),
+      .reg_valid_i       (maint_reg_valid_i),
+      .reg_i             (maint_reg_i),
+      .reg_o             (maint_reg_o),
+      .done_o            (maint_done_o),
+      .error_o           (maint_error_o),
+      .regions_i         (regions_i),
+      .adm_valid_o       (maint_adm_valid_o),
+      .adm_req_o         (maint_adm_req_o),
+      .adm_pop_i         (maint_adm_pop_i),
+      .rsp_valid_i       (port_rsp_valid_o[MaintRequester]),
+      .rsp_i             (port_rsp_o[MaintRequester]),
+      .write_done_valid_i(maint_write_done),
+      .write_done_line_i (mem_wr_done.line),
+      .write_done_err_i  (mem_wr_done.err),
+      .walk_req_o        (walk_req),
+      .walk_set_o        (walk_set),
+      .walk_ready_i      (walk_ready),
+      .walk_valid_i      (walk_valid),
+      .walk_set_i        (walk_tags)
+  );
+
   // Checks
   `SLH_ASSERT(nothing_admitted_before_init, !init_done_o |-> !alloc_valid_i, clk_i, rst_ni)
-  `SLH_ASSERT(
-      no_maintenance_response,
-      !port_rsp_valid_o[MaintRequester] && !port_dat_valid_o[MaintRequester] && !buf_read_o[MaintRequester],
-      clk_i, rst_ni)
+  `SLH_ASSERT(maintenance_gets_no_data,
+              !port_dat_valid_o[MaintRequester] && !buf_read_o[MaintRequester], clk_i, rst_ni)
 
 endmodule

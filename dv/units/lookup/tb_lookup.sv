@@ -41,6 +41,13 @@ module tb_lookup
   slc_way_mask_t                                locked_ways;
   logic                                         init_done;
 
+  // SLC tag walk, idle unless a test drives it
+  logic                                         walk_req = 1'b0;
+  logic          [$clog2(slc_sets(SlcKib))-1:0] walk_set = '0;
+  logic                                         walk_ready;
+  logic                                         walk_valid;
+  slc_tag_set_t                                 walk_tags;
+
   lookup_req_t                                  req;
   lookup_rsp_t                                  rsp;
   logic                                         rsp_valid;
@@ -84,6 +91,11 @@ module tb_lookup
       .waiting_i     (waiting),
       .entry_line_i  (entry_line),
       .locked_ways_i (locked_ways),
+      .walk_req_i    (walk_req),
+      .walk_set_i    (walk_set),
+      .walk_ready_o  (walk_ready),
+      .walk_valid_o  (walk_valid),
+      .walk_set_o    (walk_tags),
       .init_done_o   (init_done)
   );
 
