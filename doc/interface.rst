@@ -1466,10 +1466,11 @@ the number of lines of the command. Both counters stop at 0xFFFFFFFF.
 Abort
 ~~~~~
 
-An abort stops the command from issuing further line operations. The
-line operation that is already offered to admission, if any, is still
-admitted, and every admitted one runs to completion. The command then ends
-as above, with ``aborted`` = 1. The lines it completed are exactly the first
+An abort sets ``aborted`` and stops the command from issuing further line
+operations. The line operation that is already offered to admission, if
+any, is still admitted, and every admitted one runs to completion. The
+command then ends as above, so ``busy`` stays set until the last of them
+completes. The lines it completed are exactly the first
 ``MAINT_LINES`` lines of its walk order, and the rest are untouched. For
 operations 0 to 3 these are the lines from ``START`` to ``START +
 64 * (MAINT_LINES - 1)``. Nothing is left half done, because a line
