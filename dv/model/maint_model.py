@@ -148,9 +148,9 @@ class MaintModel:
         elif op == MaintOp.CLEAN_INVALID:
             home.clean_invalid(MAINT_REQUESTER, line, region, outcome)
         elif op == MaintOp.INVALIDATE:
-            line_result.dropped = any(home.copy_state(cluster, line) in DIRTY_STATES
-                                      for cluster in range(NUM_CLUSTERS))
+            dirty_before = self.dirty_in_cluster(line)
             home.make_invalid(MAINT_REQUESTER, line, region, outcome)
+            line_result.dropped = dirty_before and not self.dirty_in_cluster(line)
         else:
             self.slc_operation(op, line)
         if outcome.timed_out and outcome.err == Err.OKAY:
@@ -160,6 +160,9 @@ class MaintModel:
             if result.first_error is None:
                 result.first_error = (line, outcome.err)
         return line_result
+
+    def dirty_in_cluster(self, line):
+        return any(self.home.copy_state(cluster, line) in DIRTY_STATES for cluster in range(NUM_CLUSTERS))
 
     def slc_operation(self, op, line):
         home = self.home
