@@ -433,7 +433,9 @@ module slh_lookup
   end
 
   assign slc_write = stage2_valid_q && !retry && slc_touch;
-  assign slc_leave = retry ? slc_set : slc_new;
+  // A walk in stage 2 hands its set on untouched, because a lookup right
+  // behind it takes the stage-2 image of the same set
+  assign slc_leave = (retry || walk_stage2_q) ? slc_set : slc_new;
 
   // Response
   always_comb begin
