@@ -1280,12 +1280,21 @@ has no line and ends at once.
 
 Operations 4 to 7 walk the SLC tags. The engine reads every SLC set once,
 from set 0 upwards, in cycles the lookup pipeline leaves free, and queues
-the matching lines of each set in way order. A region walk matches a line
-whose address lies in ``[REGION_BASE, REGION_LIMIT]`` of region
+the matching lines of each set in way order. It reads one set at a time,
+and the next set at the earliest three cycles later and only once the
+matching lines of the set before have been handed out, so a walk of the 256
+sets of the full-size SLC takes at least 768 cycles. A region walk matches
+a line whose address lies in ``[REGION_BASE, REGION_LIMIT]`` of region
 ``MAINT_OP.region``, with base and limit as they were when the command
-started. A partition walk matches a line held in one of the ways set in
-``MAINT_OP.way_mask``, whatever its address and whether the way is locked
-or not. A zero way mask matches nothing.
+started, whether the region is enabled or not. A partition walk matches a
+line held in one of the ways set in ``MAINT_OP.way_mask``, whatever its
+address and whether the way is locked or not. A zero way mask matches
+nothing.
+
+Every line operation, the SLC ones included, is an admitted transaction and
+is checked against the region table like any other. A line that a walk
+found in a region that excludes requester 8, or in no enabled region, fails
+as in `Errors`_ and is left as it is, dirty or not.
 
 A by-address line operation of requester 8 snoops and writes the filter
 exactly as the cluster request of the same class in `Request classes`_,
@@ -1345,7 +1354,8 @@ SLC allocates a way under the region's way mask and class like any write,
 and goes to the memory write queue when no way can be allocated. In a
 private region, and in the pool build, the filter is not used, so
 operations 0, 2 and 3 change nothing and operation 1 only writes a dirty
-SLC line to DRAM.
+SLC line to DRAM. Operation 1 still waits there for the DRAM writes of the
+line queued before it, as the request class does.
 
 .. list-table:: SLC line operations
    :header-rows: 1
@@ -1459,7 +1469,10 @@ initialization.
 
 A command ends when it has no line left to issue and every line operation
 it issued has completed. Its end clears ``busy``, sets ``done`` and sets
-``IRQ_STATUS[5]``. ``MAINT_LINES`` counts every completed line operation,
+``IRQ_STATUS[5]``, all in the second clock edge after the last line
+operation completes. The engine offers the first line of a by-address
+command to admission two cycles after the start write, and each further
+line as soon as the one before is admitted. ``MAINT_LINES`` counts every completed line operation,
 failed ones included, so at the end of a command that was not aborted it is
 the number of lines of the command. Both counters stop at 0xFFFFFFFF.
 
