@@ -50,6 +50,9 @@ TESTS = {
     "rtl/core/slh_snoop.sv": "test_latency_random",
     "rtl/core/slh_slc_data.sv": "memory_random",
     "rtl/core/slh_mem_port.sv": "memory_random",
+    "rtl/maint/slh_maint_regs.sv": "test_maint_commands",
+    "rtl/maint/slh_maint_source.sv": "test_maint_ranges",
+    "rtl/maint/slh_maint.sv": "test_maint_line_states",
     "rtl/top/slh_hn_top.sv": "test_latency_random",
     "rtl/top/slh_home_core.sv": "test_latency_random",
 }
@@ -393,9 +396,14 @@ def main():
     parser.add_argument("--add", action="store_true",
                         help="append a later draw to the table, leaving its rows alone")
     parser.add_argument("--list", action="store_true", help="print the pools and stop")
+    parser.add_argument("--under", help="draw only from the files under this folder, for a unit's share")
     options = parser.parse_args()
 
     candidates = pool()
+    if options.under:
+        folder = options.under.rstrip("/") + "/"
+        candidates = {kind: [row for row in rows if row[0].startswith(folder)]
+                      for kind, rows in candidates.items()}
     if options.list:
         for kind, rows in candidates.items():
             for path, number, old, new in rows:
