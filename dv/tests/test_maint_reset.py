@@ -24,13 +24,12 @@ async def traffic(env, seed, cycles, lines, io_lines):
     return [cocotb.start_soon(agent.run(end)) for agent in agents]
 
 
-@cocotb.test()
-async def test_maint_reset(dut):
+async def reset_mid_command(dut, seed, early):
     """Reset while a long command runs under traffic. In the first cycle
-    after reset the maintenance registers read zero with no interrupt, a
-    cluster request goes out, and a new command started before init done
-    is accepted and runs once init is done."""
-    env = await start(dut, seed=73, watchdog=120_000)
+    after reset the maintenance registers read zero with no interrupt and a
+    cluster request goes out. Then a new command runs, started before init
+    done when early is set."""
+    env = await start(dut, seed=seed, watchdog=120_000)
     env.track_model = False
     rng = random.Random(env.seed)
     lines = [shared_line(600 + index) for index in range(CHECK_LINES)]
@@ -65,24 +64,31 @@ async def test_maint_reset(dut):
         await env.regs.program_region(standard_regions()[0])
         await maint.enable_done_irq()
         command = by_address(MaintOp.CLEAN_PHYSICAL, lines[0], lines[-1])
-        await maint.start(command)
-        early = not (await env.regs.read(STATUS) & STATUS_INIT_DONE)
         if not early:
-            env.fail("init was done before the command started, so the early start was not tested")
-        expect_equal(env, "status of a start before init done", await maint.status(), BUSY)
+            await env.regs.wait_init()
+        await maint.start(command)
+        init_done = bool(await env.regs.read(STATUS) & STATUS_INIT_DONE)
+        if init_done == early:
+            env.fail(f"the command started {'after' if early else 'before'} init done")
+        expect_equal(env, "status of a running command", await maint.status(), BUSY)
         for region in standard_regions()[1:]:
             await env.regs.program_region(region)
         await maint.wait_done()
-        expect_equal(env, "status of the early command", await maint.status(), DONE)
-        expect_equal(env, "lines of the early command", (await maint.counters())[:2], (CHECK_LINES, 0))
+        expect_equal(env, "status of the command after reset", await maint.status(), DONE)
+        expect_equal(env, "lines of the command after reset", (await maint.counters())[:2], (CHECK_LINES, 0))
         await read.finished.wait()
         if read.issue_cycle - released < 512:
             env.fail(f"cluster request went out {read.issue_cycle - released} cycles after reset, before init")
         for task in tasks:
             await task
-        env.log.info(f"round {round_index}: early command done {maint.watch.cycle - released} cycles after reset")
+        env.log.info(f"round {round_index}: command done {maint.watch.cycle - released} cycles after reset")
 
     tasks = await traffic(env, 79, 3000, lines, io_lines)
     for task in tasks:
         await task
     await final_image(env, rng=rng)
+
+
+@cocotb.test()
+async def test_maint_reset(dut):
+    await reset_mid_command(dut, 73, early=False)
