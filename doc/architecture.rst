@@ -220,6 +220,11 @@ Units and files
        ``slh_slc_tags``, ``slh_snoop``, ``slh_slc_data``, ``slh_mem_port``
      - Tracker and hazard chains, lookup pipeline with the filter and SLC
        tag arrays, snoop engine, SLC data banks and memory port
+   * - ``rtl/maint``
+     - ``slh_maint_pkg``, ``slh_maint``, ``slh_maint_source``,
+       ``slh_maint_regs``
+     - Maintenance engine: command registers, line source with the SLC tag
+       walk, and the table of its lines in flight
    * - ``rtl/regs``
      - ``slh_regs``
      - APB register block, with the monitors and logs to come
