@@ -27,6 +27,7 @@ module slh_maint
     output logic     error_o,
 
     input region_cfg_t [NumRegions-1:0] regions_i,
+    input logic                         init_done_i,
 
     // Admission
     output logic     adm_valid_o,
@@ -133,7 +134,9 @@ module slh_maint
   row_t       head_row_q;
   line_addr_t head_line_q;
 
-  assign source_take = busy && !abort && source_valid && free_found && (!head_valid_q || adm_pop_i);
+  // Like a port, we offer nothing before the init walk is done, because the
+  // scheduler admits whatever is offered
+  assign source_take = busy && !abort && init_done_i && source_valid && free_found && (!head_valid_q || adm_pop_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,6 +256,7 @@ module slh_maint
   `SLH_ASSERT(head_held_until_admitted, head_valid_q && !adm_pop_i |=> head_valid_q && $stable
                                         (adm_req_o))
   `SLH_ASSERT(rows_only_while_busy, (row_valid_q != '0) |-> busy)
+  `SLH_ASSERT(nothing_offered_before_init, adm_valid_o |-> init_done_i)
   `SLH_COVER(all_rows_used, row_valid_q == '1)
   `SLH_COVER(aborted_with_lines_in_flight, abort && (row_valid_q != '0))
 

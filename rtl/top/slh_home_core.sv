@@ -342,6 +342,7 @@ module slh_home_core
       .done_o            (maint_done_o),
       .error_o           (maint_error_o),
       .regions_i         (regions_i),
+      .init_done_i       (init_done_o),
       .adm_valid_o       (maint_adm_valid_o),
       .adm_req_o         (maint_adm_req_o),
       .adm_pop_i         (maint_adm_pop_i),
