@@ -105,7 +105,7 @@ class DoneWatch:
         env = self.env
         while True:
             await FallingEdge(env.clock)
-            if not self.armed or env.in_reset:
+            if not self.armed or getattr(env, "in_reset", False):
                 continue
             if int(env.dut.irq.value):
                 self.cycle = env.cycle
@@ -195,14 +195,16 @@ class Maintenance:
                      bool(result.errors))
         await self.regs.write(IRQ_STATUS, IRQ_MAINT_ERROR)
 
-        # Snoops of every line, and the copies the clusters keep
-        for line_result in result.results:
-            line = line_result.line
-            seen = own_snoops(env, snoops_from, env.cycle, line)
-            expect_equal(env, f"{what}: snoops of {line:#x}", seen, line_result.outcome.snoops)
-            if line_result.dropped:
-                env.scoreboard.write("maint", line, home.poc_line(line))
-        env.check_copies_against_model(result.lines)
+        # Snoops of every line, and the copies the clusters keep. The pool
+        # build has no clusters.
+        if hasattr(env, "clusters"):
+            for line_result in result.results:
+                line = line_result.line
+                seen = own_snoops(env, snoops_from, env.cycle, line)
+                expect_equal(env, f"{what}: snoops of {line:#x}", seen, line_result.outcome.snoops)
+                if line_result.dropped:
+                    env.scoreboard.write("maint", line, home.poc_line(line))
+            env.check_copies_against_model(result.lines)
 
         # Clean to physical storage: DRAM holds the newest data when done
         # rises, and every persisted line was written exactly once
