@@ -22,6 +22,7 @@ MAINT_ERROR_HI = 0xC28
 CLEAN_PHYSICAL = 1
 CLEAN_POC = 0
 SLC_CLEAN_REGION = 4
+SLC_CLEAN_WAYS = 6
 SLC_CLEAN_INV_WAYS = 7
 
 BUSY, DONE, ABORTED, REFUSED, ERROR = 1, 2, 4, 8, 16
@@ -119,5 +120,20 @@ async def test_maint_smoke(dut):
     if not 0 < lines < 4096:
         env.fail(f"aborted command completed {lines} lines")
     env.log.info(f"aborted after {lines} lines")
+
+    # An abort in the middle of a walk, and a walk right after it that sees
+    # the line written in between
+    await program(env, SLC_CLEAN_WAYS, ways=0xFF)
+    await regs.write(MAINT_CMD, 1)
+    await env.cycles(101)
+    await regs.write(MAINT_CMD, 2)
+    status = await wait_done(env)
+    expect_equal(env, "STATUS after an aborted walk", status, DONE | ABORTED)
+    late = best_effort_line(9)
+    await env.ports[2].write(address_of(late), bytes(range(64, 128)))
+    status = await run(env, SLC_CLEAN_WAYS, ways=0xFF)
+    expect_equal(env, "STATUS after the next walk", status, DONE)
+    expect_equal(env, "lines of the next walk", await regs.read(MAINT_LINES), 1)
+    expect_equal(env, "DRAM after the next walk", env.dram.line(late), bytes(range(64, 128)))
 
     await final_image(env)

@@ -258,6 +258,7 @@ module slh_maint
   `SLH_ASSERT(rows_only_while_busy, (row_valid_q != '0) |-> busy)
   `SLH_ASSERT(nothing_offered_before_init, adm_valid_o |-> init_done_i)
   `SLH_COVER(all_rows_used, row_valid_q == '1)
+  `SLH_COVER(dram_write_error_counted, line_failed && rsp_write_error)
   `SLH_COVER(aborted_with_lines_in_flight, abort && (row_valid_q != '0))
 
 endmodule

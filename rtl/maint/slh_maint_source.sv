@@ -198,6 +198,9 @@ module slh_maint_source
   `SLH_ASSERT(one_read_in_flight, read_pending_q |-> !walk_issue)
   `SLH_ASSERT(start_when_idle, start_i |-> done_o)
   `SLH_ASSERT_KNOWN(line_valid_known, line_valid_o)
+  `SLH_COVER(walk_waits_for_lookups, walk_req_o && !walk_ready_i)
+  `SLH_COVER(several_lines_in_one_set, walk_valid_i && active_q && !$onehot0(match_d))
+  `SLH_COVER(abort_during_walk_read, abort_i && read_pending_q)
   `SLH_ASSERT_KNOWN(walk_req_known, walk_req_o)
 
 endmodule
