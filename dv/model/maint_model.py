@@ -111,22 +111,26 @@ class MaintModel:
 
     # One command, alone on its lines
 
-    def run(self, command, lines=None, dram_errors=()):
+    def run(self, command, lines=None, dram_errors=(), late=None):
         """Apply every line operation in walk order. lines limits the command
-        to a prefix of its walk, as an abort does."""
+        to a prefix of its walk, as an abort does, and late maps a line to the
+        clusters that miss the snoop contract on it."""
         walk = self.lines_of(command)
         if lines is not None:
             walk = walk[:lines]
         result = CommandResult(command, lines=walk)
         for line in walk:
-            result.results.append(self.line_operation(command.op, line, result, dram_errors))
+            result.results.append(self.line_operation(command.op, line, result, dram_errors,
+                                                      late=(late or {}).get(line, ())))
         return result
 
-    def line_operation(self, op, line, result=None, dram_errors=()):
+    def line_operation(self, op, line, result=None, dram_errors=(), late=()):
         op = MaintOp(op)
         home = self.home
-        home.late = set()
+        home.late = set(late)
         err, index, region = home.check_region(MAINT_REQUESTER, line)
+        entry = home.filter.entry(line)
+        filter_before = (set(entry.presence), entry.owner) if entry is not None else (set(), None)
         outcome = Outcome(region=index)
         line_result = LineResult(line, outcome)
         if err != Err.OKAY:
@@ -134,17 +138,17 @@ class MaintModel:
         elif op == MaintOp.CLEAN_POC:
             home.clean_shared(MAINT_REQUESTER, line, region, outcome)
         elif op == MaintOp.CLEAN_PHYSICAL:
-            before = home.dram.get(line)
+            dram_before = home.dram.get(line)
             home.clean_physical(MAINT_REQUESTER, line, region, outcome)
             line_result.persisted = outcome.persisted
             if line in dram_errors:
                 # A failed write leaves DRAM as it was, while the SLC line
                 # is already marked clean
                 outcome.err = Err.DATA
-                if before is None:
+                if dram_before is None:
                     home.dram.pop(line, None)
                 else:
-                    home.dram[line] = before
+                    home.dram[line] = dram_before
         elif op == MaintOp.CLEAN_INVALID:
             home.clean_invalid(MAINT_REQUESTER, line, region, outcome)
         elif op == MaintOp.INVALIDATE:
@@ -153,13 +157,24 @@ class MaintModel:
             line_result.dropped = dirty_before and not self.dirty_in_cluster(line)
         else:
             self.slc_operation(op, line)
-        if outcome.timed_out and outcome.err == Err.OKAY:
-            outcome.err = Err.NON_DATA
+        if outcome.timed_out:
+            self.finish_timeout(line, filter_before, outcome)
         if result is not None and outcome.err != Err.OKAY:
             result.errors = min(result.errors + 1, COUNTER_LIMIT)
             if result.first_error is None:
                 result.first_error = (line, outcome.err)
         return line_result
+
+    def finish_timeout(self, line, before, outcome):
+        """A round with a late cluster rewrites the filter as the snoop
+        timeout rules say, also where the operation had removed the entry."""
+        home = self.home
+        entry = home.filter.entry(line)
+        if entry is None:
+            entry, victim = home.filter.allocate(line)
+            if victim is not None:
+                raise AssertionError(f"filter entry of {line:#x} came back over another line")
+        home.finish_timeout(MAINT_REQUESTER, line, entry, before, outcome)
 
     def dirty_in_cluster(self, line):
         return any(self.home.copy_state(cluster, line) in DIRTY_STATES for cluster in range(NUM_CLUSTERS))

@@ -165,7 +165,7 @@ class Maintenance:
 
     # A command alone on its lines, checked line by line
 
-    async def run_checked(self, command, dram_errors=(), check_dram=True):
+    async def run_checked(self, command, dram_errors=(), check_dram=True, late=None):
         """Run one command with no other traffic and compare everything the
         pins and registers show with the model."""
         env = self.env
@@ -176,7 +176,7 @@ class Maintenance:
         snoops_from = env.cycle
         await self.start(command)
         cycles = await self.wait_done()
-        result = self.model.run(command, dram_errors=dram_errors)
+        result = self.model.run(command, dram_errors=dram_errors, late=late)
         what = command.describe()
 
         status = await self.status()
