@@ -7,10 +7,12 @@ import cocotb
 from lib.maint import (
     ABORTED, BUSY, CMD_ABORT, CMD_START, DONE, ERROR, MAINT_CMD, MAINT_END_HI, MAINT_END_LO, MAINT_LAST,
     MAINT_OP, MAINT_START_HI, MAINT_START_LO, MAINT_STATUS, MAINT_WINDOW_END, REFUSED, Maintenance, by_address,
+    region_walk,
 )
 from lib.registers import IRQ_STATUS, REGION, REGION_STRIDE
-from lib.steps import cluster_step, expect_equal, final_image, shared_line, standard_regions, start
-from model.encodings import Req, State, tagged_line
+from lib.steps import best_effort_line, cluster_step, expect_equal, final_image, io_write_step, shared_line, \
+    standard_regions, start
+from model.encodings import Req, State, address_of, tagged_line
 from model.maint_model import Command, MaintOp
 
 # Writable bits of the command registers
@@ -22,6 +24,7 @@ COMMAND_FIELDS = {
     MAINT_END_HI: 0x0000_00FF,
 }
 LONG_LINES = 48
+WALK_SETS = 64
 NO_ENGINE_TABLE = [slot % 8 for slot in range(32)]
 ENGINE_TABLE = [8 if slot % 4 == 3 else slot % 8 for slot in range(32)]
 
@@ -185,4 +188,36 @@ async def test_maint_mode_changes(dut):
     maint.model.run(Command(MaintOp.CLEAN_PHYSICAL, lines[0], lines[-1]), lines=done)
     check_prefix(env, maint, lines, done, writes_before, "region change")
     await env.regs.program_region(region)
+    await final_image(env)
+
+
+@cocotb.test()
+async def test_maint_walk_abort(dut):
+    """An abort of an SLC clean by region completes a prefix of the walk
+    order. With one dirty line in each of the first sets, the lines that
+    reach DRAM are exactly those of the first MAINT_LINES sets."""
+    env = await start(dut, seed=70, watchdog=60_000)
+    rng = random.Random(env.seed)
+    maint = Maintenance(env)
+    await maint.enable_done_irq()
+    lines = [best_effort_line(index) for index in range(WALK_SETS)]
+    for index, line in enumerate(lines):
+        await io_write_step(env, index % 4, address_of(line), tagged_line(0x75, index, line), snoop=False)
+
+    command = region_walk(MaintOp.SLC_CLEAN_REGION, 1)
+    writes_before = len(env.dram.write_log)
+    await maint.start(command)
+    await env.cycles(rng.randint(60, 120))
+    await maint.abort()
+    await maint.wait_done()
+    lines_done, errors, _, _ = await maint.counters()
+    expect_equal(env, "status after an aborted walk", await maint.status(), DONE | ABORTED)
+    if not 0 < lines_done < WALK_SETS:
+        env.fail(f"the abort fell outside the walk: {lines_done} of {WALK_SETS} lines done")
+    await env.cycles(100)
+    written = sorted({item[1] for item in env.dram.write_log[writes_before:]})
+    expect_equal(env, "lines written by the aborted walk", written, lines[:lines_done])
+    maint.model.run(command, lines=lines_done)
+    env.log.info(f"walk aborted after {lines_done} of {WALK_SETS} lines")
+    await maint.probe(0, lines)
     await final_image(env)
