@@ -25,6 +25,7 @@ COMMAND_FIELDS = {
 }
 LONG_LINES = 48
 WALK_SETS = 64
+WALK_ABORTS = 4
 NO_ENGINE_TABLE = [slot % 8 for slot in range(32)]
 ENGINE_TABLE = [8 if slot % 4 == 3 else slot % 8 for slot in range(32)]
 
@@ -193,31 +194,32 @@ async def test_maint_mode_changes(dut):
 
 @cocotb.test()
 async def test_maint_walk_abort(dut):
-    """An abort of an SLC clean by region completes a prefix of the walk
-    order. With one dirty line in each of the first sets, the lines that
-    reach DRAM are exactly those of the first MAINT_LINES sets."""
-    env = await start(dut, seed=70, watchdog=60_000)
+    """Aborts of an SLC clean by region at several points complete a prefix
+    of the walk order. With one dirty line in each of the first sets, the
+    lines that reach DRAM are exactly those of the first MAINT_LINES sets."""
+    env = await start(dut, seed=70, watchdog=80_000)
     rng = random.Random(env.seed)
     maint = Maintenance(env)
     await maint.enable_done_irq()
     lines = [best_effort_line(index) for index in range(WALK_SETS)]
-    for index, line in enumerate(lines):
-        await io_write_step(env, index % 4, address_of(line), tagged_line(0x75, index, line), snoop=False)
-
     command = region_walk(MaintOp.SLC_CLEAN_REGION, 1)
-    writes_before = len(env.dram.write_log)
-    await maint.start(command)
-    await env.cycles(rng.randint(60, 120))
-    await maint.abort()
-    await maint.wait_done()
-    lines_done, errors, _, _ = await maint.counters()
-    expect_equal(env, "status after an aborted walk", await maint.status(), DONE | ABORTED)
-    if not 0 < lines_done < WALK_SETS:
-        env.fail(f"the abort fell outside the walk: {lines_done} of {WALK_SETS} lines done")
-    await env.cycles(100)
-    written = sorted({item[1] for item in env.dram.write_log[writes_before:]})
-    expect_equal(env, "lines written by the aborted walk", written, lines[:lines_done])
-    maint.model.run(command, lines=lines_done)
-    env.log.info(f"walk aborted after {lines_done} of {WALK_SETS} lines")
+    for attempt in range(WALK_ABORTS):
+        for index, line in enumerate(lines):
+            await io_write_step(env, index % 4, address_of(line), tagged_line(0x75 + attempt, index, line),
+                                snoop=False)
+        writes_before = len(env.dram.write_log)
+        await maint.start(command)
+        await env.cycles(rng.randint(40, 140))
+        await maint.abort()
+        await maint.wait_done()
+        lines_done, errors, _, _ = await maint.counters()
+        expect_equal(env, f"abort {attempt}: status", await maint.status(), DONE | ABORTED)
+        if not 0 < lines_done < WALK_SETS:
+            env.fail(f"abort {attempt} fell outside the walk: {lines_done} of {WALK_SETS} lines done")
+        await env.cycles(100)
+        written = sorted({item[1] for item in env.dram.write_log[writes_before:]})
+        expect_equal(env, f"abort {attempt}: lines written", written, lines[:lines_done])
+        maint.model.run(command, lines=lines_done)
+        env.log.info(f"abort {attempt}: walk stopped after {lines_done} of {WALK_SETS} lines")
     await maint.probe(0, lines)
     await final_image(env)
