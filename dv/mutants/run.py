@@ -212,6 +212,9 @@ def run_mutant(mutant, options):
     start = time.monotonic()
     directory = options.build_dir / mutant.id
     make_copy(directory, options.commit)
+    if is_proof(mutant.test):
+        # A proof may read the unchanged RTL as its gold design
+        shutil.copytree(directory / "rtl", directory / "gold" / "rtl")
     error = apply_mutant(directory, mutant)
     if error:
         return Result(mutant.id, LINE_GONE, error, time.monotonic() - start)
