@@ -206,13 +206,16 @@ cycles of margin. For the engine the service term is its own line operation
 by-address operation runs the lookup (3), at most one snoop round to the
 present clusters (32), and writes any dirty snoop data into the SLC or the
 write queue (5). An SLC clean reads the SLC line instead of snooping and
-finishes with the line once the copy is in the write queue, which fits in
-the same 40 cycles. Clean to physical storage also finishes with its line
+finishes with the line once the copy is in the write queue. We expect that
+to fit in the same 40 cycles, but it has not been measured on its own. Clean to physical storage also finishes with its line
 at the write queue. Its own completion, and so the engine's latency for it,
 further waits for the DRAM write response behind every write queued ahead
 of it on the single write ID. That wait depends on the write queue's
-occupancy and is not part of the 579-cycle figure. The engine's other line
-operations are measured against 579.
+occupancy and is not part of the 579-cycle figure. One-line commands of
+clean to PoC and of clean and invalidate are measured against 579 by ``make
+test`` (``test_maint_latency``), from the start write to the completion
+interrupt, under cluster traffic. The other operations are not measured
+against it yet.
 
 Across a table swap
 -------------------
