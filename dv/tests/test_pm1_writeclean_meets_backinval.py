@@ -54,13 +54,22 @@ async def run_round(env, number, pause_beats, shared):
         await env.wait_until(lambda: write_clean.data_done_cycle is not None, 200, "write-clean data sent")
     await env.cycles(40)
 
+    # The paused beats resume right after the answer, while the newcomer's
+    # read may still wait for DRAM, so that they arrive within the contract
     since = env.cycle
+
+    async def resume_after_answer():
+        answer = await back_invalidation_answered(env, WRITER, line, since)
+        writer.resume_write_data(write_clean, answer.response_cycle + 3)
+
+    if pause_beats:
+        resumer = cocotb.start_soon(resume_after_answer())
     await cluster_step(env, ALLOCATOR, Req.READ_SHARED, newcomer)
     snoop = await back_invalidation_answered(env, WRITER, line, since)
     expect_equal(env, "writer answers the back-invalidation", (snoop.answer.state, snoop.answer.data),
                  (State.I, None))
     if pause_beats:
-        writer.resume_write_data(write_clean, snoop.response_cycle + 3)
+        await resumer
         await env.wait_until(lambda: write_clean.data_done_cycle is not None, 100, "write-clean data sent")
     if blocker.answered.is_set() or write_clean.answered.is_set():
         env.fail("held requests were answered without credits")
