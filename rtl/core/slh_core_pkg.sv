@@ -104,10 +104,14 @@ package slh_core_pkg;
     // memory when neither is set
     logic          snoop_dirty_to_slc;
 
-    // Back-invalidation of the filter victim
+    // Back-invalidation of the filter victim. The SLC way that held the
+    // victim line at this lookup is pinned by the entry until the
+    // back-invalidation ends, and this lookup's own fill avoided it.
     logic          back_inval_valid;
     line_addr_t    back_inval_line;
     cluster_mask_t back_inval_targets;
+    logic          back_inval_slc_hit;
+    slc_way_t      back_inval_slc_way;
 
     // SLC. slc_way is the hit way or the fill way. The entry reads or writes
     // that way, and keeps it pinned, when slc_pin is set. The way is already

@@ -72,6 +72,8 @@ module slh_lookup
     logic       slc_pin;
     line_addr_t slc_pin_line;
     slc_way_t   slc_pin_way;
+    logic       victim_pin;
+    slc_way_t   victim_pin_way;
   } recent_t;
 
   // Stage registers
@@ -159,6 +161,7 @@ module slh_lookup
   slc_way_mask_t slc_pinned;
   slc_way_mask_t slc_allowed;
   slc_way_mask_t recent_pinned;
+  slc_way_mask_t victim_pinned;
   logic          slc_fill_found;
   slc_way_t      slc_fill_way;
   line_addr_t    line;
@@ -218,6 +221,7 @@ module slh_lookup
       .pin_line_i     ({bi_pin_line_i, pin_line_i}),
       .pin_way_i      ({bi_pin_way_i, pin_way_i}),
       .recent_pinned_i(recent_pinned),
+      .victim_pinned_i(victim_pinned),
       .way_mask_i     (stage2_req_q.way_mask),
       .time_critical_i(stage2_req_q.time_critical),
       .locked_ways_i  (locked_ways_i),
@@ -279,6 +283,10 @@ module slh_lookup
         if (recent_q[index].slc_pin
             && (recent_q[index].slc_pin_line[SlcSetWidth-1:0] == line[SlcSetWidth-1:0])) begin
           recent_pinned[recent_q[index].slc_pin_way] = 1'b1;
+        end
+        if (recent_q[index].victim_pin
+            && (recent_q[index].slc_pin_line[SlcSetWidth-1:0] == line[SlcSetWidth-1:0])) begin
+          recent_pinned[recent_q[index].victim_pin_way] = 1'b1;
         end
       end
     end
@@ -354,6 +362,38 @@ module slh_lookup
       filter_new.ways[filter_way].owner       = new_owner_valid ? new_owner : '0;
       if (back_inval) begin
         filter_new.next_victim = filter_victim_way + 1'b1;
+      end
+    end
+  end
+
+  // SLC way of the filter victim. Every filter line is compared with every SLC
+  // tag while the victim is still being chosen, and the victim only selects a
+  // row, to keep the compare off the victim choice. A filter set lies inside
+  // one SLC set, so the tag bits above the SLC set index decide.
+  logic          [FilterWays-1:0][SlcWays-1:0] filter_line_in_slc;
+  slc_way_mask_t                               victim_slc_ways;
+  logic                                        victim_slc_hit;
+  slc_way_t                                    victim_slc_way;
+
+  always_comb begin
+    for (int unsigned filter_index = 0; filter_index < FilterWays; filter_index++) begin
+      for (int unsigned slc_index = 0; slc_index < SlcWays; slc_index++) begin
+        filter_line_in_slc[filter_index][slc_index] = slc_set.ways[slc_index].valid
+            && (filter_set.ways[filter_index].line[LineAddrWidth-1:SlcSetWidth]
+                == slc_set.ways[slc_index].line[LineAddrWidth-1:SlcSetWidth]);
+      end
+    end
+  end
+
+  assign victim_slc_ways = filter_line_in_slc[filter_victim_way];
+  assign victim_pinned   = back_inval ? victim_slc_ways : '0;
+  assign victim_slc_hit  = victim_pinned != '0;
+
+  always_comb begin
+    victim_slc_way = '0;
+    for (int way = SlcWays - 1; way >= 0; way--) begin
+      if (victim_slc_ways[way]) begin
+        victim_slc_way = slc_way_t'(way);
       end
     end
   end
@@ -465,6 +505,8 @@ module slh_lookup
       rsp_d.back_inval_valid   = back_inval;
       rsp_d.back_inval_line    = back_inval ? filter_set.ways[filter_victim_way].line : '0;
       rsp_d.back_inval_targets = back_inval ? filter_set.ways[filter_victim_way].presence : '0;
+      rsp_d.back_inval_slc_hit = victim_slc_hit;
+      rsp_d.back_inval_slc_way = victim_slc_hit ? victim_slc_way : '0;
 
       rsp_d.slc_hit            = slc_hit;
       rsp_d.slc_dirty          = slc_hit && slc_set.ways[slc_hit_way].dirty;
@@ -488,6 +530,8 @@ module slh_lookup
     recent_d.slc_pin            = rsp_d.slc_pin;
     recent_d.slc_pin_line       = line;
     recent_d.slc_pin_way        = slc_way;
+    recent_d.victim_pin         = rsp_d.back_inval_slc_hit;
+    recent_d.victim_pin_way     = rsp_d.back_inval_slc_way;
   end
 
   // Checks
@@ -514,6 +558,15 @@ module slh_lookup
       end
     end
     return 1'b1;
+  endfunction
+
+  function automatic slc_way_mask_t slc_ways_holding(slc_tag_t [SlcWays-1:0] ways,
+                                                     line_addr_t held_line);
+    slc_way_mask_t holding;
+    for (int unsigned way = 0; way < SlcWays; way++) begin
+      holding[way] = ways[way].valid && (ways[way].line == held_line);
+    end
+    return holding;
   endfunction
 
   function automatic logic filter_owners_present(filter_entry_t [FilterWays-1:0] ways);
@@ -543,9 +596,19 @@ module slh_lookup
   assign slc_named_line         = slc_set.ways[slc_way].line == line;
   assign rsp_named_way          = (rsp_o.kind == LookupSlcDrop) || (rsp_o.kind == LookupSlcClean);
 
+  // SLC ways holding the filter victim line, by a plain compare of whole lines
+  logic          check_back_inval;
+  slc_way_mask_t victim_held;
+  slc_way_mask_t victim_way_named;
+
+  assign check_back_inval = stage2_valid_q && !retry && back_inval;
+  assign victim_held      = slc_ways_holding(slc_set.ways, filter_set.ways[filter_victim_way].line);
+  assign victim_way_named = victim_slc_hit ? slc_way_mask_t'(1) << victim_slc_way : '0;
+
 `endif
 
   `SLH_ASSERT_INIT(recent_depth, RecentDepth >= 2)
+  `SLH_ASSERT_INIT(filter_set_inside_slc_set, (Build != BuildHn) || (FilterSetWidth >= SlcSetWidth))
   `SLH_ASSERT(ready_after_init, req_ready_o |-> init_done_o)
   `SLH_ASSERT(one_read_per_cycle, !(accept && walk_accept))
   `SLH_ASSERT(walk_apart_from_lookups, !(walk_stage2_q && stage2_valid_q))
@@ -559,6 +622,8 @@ module slh_lookup
   `SLH_ASSERT(slc_fill_in_region, check_fill |-> stage2_req_q.way_mask[slc_way])
   `SLH_ASSERT(slc_fill_allowed, check_fill |-> slc_allowed[slc_way])
   `SLH_ASSERT(slc_locked_not_best_effort_victim, check_best_effort_fill |-> !locked_ways_i[slc_way])
+  `SLH_ASSERT(slc_fill_spares_filter_victim, (check_fill && back_inval) |-> !victim_held[slc_way])
+  `SLH_ASSERT(filter_victim_slc_way_found, check_back_inval |-> victim_held == victim_way_named)
   `SLH_ASSERT(slc_cleaned_way_holds_line,
               check_clean |-> slc_set.ways[slc_way].valid && slc_named_line)
   `SLH_ASSERT(slc_dropped_way_holds_line,

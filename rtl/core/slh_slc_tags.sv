@@ -38,6 +38,8 @@ module slh_slc_tags
     input line_addr_t    [Pins-1:0] pin_line_i,
     input slc_way_t      [Pins-1:0] pin_way_i,
     input slc_way_mask_t            recent_pinned_i,
+    // Way of the filter victim line that this lookup back-invalidates
+    input slc_way_mask_t            victim_pinned_i,
 
     // Fill choice on set_o
     input  slc_way_mask_t way_mask_i,
@@ -136,7 +138,7 @@ module slh_slc_tags
     end
   end
 
-  assign pinned_o  = tracker_pinned_q | recent_pinned_i;
+  assign pinned_o  = tracker_pinned_q | recent_pinned_i | victim_pinned_i;
 
   // Best-effort fills leave the locked ways alone
   assign allowed_o = way_mask_i & ~pinned_o & (time_critical_i ? '1 : ~locked_ways_i);

@@ -162,6 +162,8 @@ module slh_tracker_decide
     result_i.back_inval_valid,
     result_i.back_inval_line,
     result_i.back_inval_targets,
+    result_i.back_inval_slc_hit,
+    result_i.back_inval_slc_way,
     result_i.slc_way,
     result_i.slc_pin,
     result_i.slc_victim_valid,

@@ -170,6 +170,7 @@ module slh_tracker_entry
   logic                             bi_lookup_need;
   logic                             bi_write_need_q;
   logic                             bi_write_slc_q;
+  logic                             bi_pin_q;
   slc_way_t                         bi_way_q;
 
   // Shared resource requests
@@ -611,16 +612,24 @@ module slh_tracker_entry
   );
 
   // Dirty back-invalidation data goes to the SLC way found by its lookup, or
-  // to memory on a miss
+  // to memory on a miss. The way that held the victim line when the filter
+  // evicted it stays pinned until then, so no fill can drop the line first.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bi_write_need_q <= 1'b0;
       bi_write_slc_q <= 1'b0;
+      bi_pin_q <= 1'b0;
       bi_way_q <= '0;
     end else begin
+      if (bi_open) begin
+        bi_pin_q <= lookup_rsp_i.back_inval_slc_hit;
+        bi_way_q <= lookup_rsp_i.back_inval_slc_way;
+      end
+
       if (rsp_dirty && !lookup_rsp_i.retry) begin
         bi_write_need_q <= 1'b1;
         bi_write_slc_q <= lookup_rsp_i.slc_hit;
+        bi_pin_q <= lookup_rsp_i.slc_hit;
         bi_way_q <= lookup_rsp_i.slc_way;
       end
 
@@ -642,7 +651,7 @@ module slh_tracker_entry
   assign sv_line_o = sv_line;
   assign pin_valid_o = own_claim_q && (phase_q == PhaseRun) && result_q.slc_pin;
   assign pin_way_o = result_q.slc_way;
-  assign bi_pin_valid_o = bi_write_need_q && bi_write_slc_q;
+  assign bi_pin_valid_o = bi_claim && bi_pin_q;
   assign bi_pin_way_o = bi_way_q;
   assign requester_o = requester_q;
   assign buf_index_o = buf_index_q;
@@ -668,6 +677,8 @@ module slh_tracker_entry
     result_q.back_inval_valid,
     result_q.back_inval_line,
     result_q.back_inval_targets,
+    result_q.back_inval_slc_hit,
+    result_q.back_inval_slc_way,
     result_q.slc_dirty,
     result_q.slc_victim_valid,
     result_q.slc_victim_line,
@@ -690,6 +701,7 @@ module slh_tracker_entry
   `SLH_ASSERT(BiDataOnlyForOpenRound, (bi_beat_now != '0) |-> bi_round_busy)
   `SLH_ASSERT(PortLineOrBiLine, !(takes_buffer(op_q) && bi_claim))
   `SLH_ASSERT(BiWriteOnlyForClaim, bi_write_need_q |-> bi_claim)
+  `SLH_ASSERT(BiSlcWriteToPinnedWay, want_bi_slc |-> bi_pin_valid_o)
   `SLH_ASSERT(
       UniqueGrantAfterSnoops,
       last_response && ((rsp_state == StateUC) || (rsp_state == StateUD) || (rsp_state == StateUCE)) |-> round_settled)

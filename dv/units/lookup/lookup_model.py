@@ -71,8 +71,7 @@ class SlcTag:
 class Recent:
     accept: int
     victim_lines: list = field(default_factory=list)
-    pin_set: int = -1
-    pin_way: int = 0
+    pins: list = field(default_factory=list)
 
 
 def bit(index):
@@ -248,6 +247,15 @@ class LookupModel:
                        snoop_dirty_to_slc=False)
         rsp["back_inval"] = back_inval
 
+        # The SLC way of the filter victim line is kept for its back-invalidation,
+        # so this lookup's fill must not take it
+        victim_slc = None
+        if back_inval:
+            victim_set = back_inval[0] % self.slc_sets
+            victim_slc = next(((victim_set, w) for w, tag in enumerate(self.slc[victim_set])
+                               if tag.valid and tag.line == back_inval[0]), None)
+        rsp["back_inval_slc"] = victim_slc[1] if victim_slc else None
+
         # SLC
         plan = {KIND_ACCESS: d["plan"] if d else PLAN_NONE, KIND_REWRITE: PLAN_NONE,
                 KIND_SLC_DROP: PLAN_INVALIDATE, KIND_SLC_CLEAN: PLAN_CLEAN,
@@ -265,7 +273,7 @@ class LookupModel:
         else:
             way = None
             if request.kind == KIND_ACCESS and plan in (PLAN_READ, PLAN_WRITE, PLAN_SNOOP_DATA):
-                way = self.slc_victim(sset, request, pins, recent, locked)
+                way = self.slc_victim(sset, request, pins, recent, locked, victim_slc)
                 fill = way is not None
         pin = request.kind in (KIND_ACCESS, KIND_SLC_DIRTY) and (
             (slc_hit and plan != PLAN_NONE) or fill)
@@ -293,8 +301,9 @@ class LookupModel:
         if victim and victim[1]:
             record.victim_lines.append(victim[0])
         if pin:
-            record.pin_set = sset
-            record.pin_way = way
+            record.pins.append((sset, way))
+        if victim_slc:
+            record.pins.append(victim_slc)
         self.recent.append(record)
         return rsp
 
@@ -310,14 +319,17 @@ class LookupModel:
                 return way
         raise AssertionError("no filter victim without a waiting entry")
 
-    def slc_victim(self, sset, request, pins, recent, locked):
+    def slc_victim(self, sset, request, pins, recent, locked, victim_slc):
         pinned = 0
         for pin_line, pin_way in pins:
             if pin_line % self.slc_sets == sset:
                 pinned |= bit(pin_way)
         for record in recent:
-            if record.pin_set == sset:
-                pinned |= bit(record.pin_way)
+            for pin_set, pin_way in record.pins:
+                if pin_set == sset:
+                    pinned |= bit(pin_way)
+        if victim_slc and victim_slc[0] == sset:
+            pinned |= bit(victim_slc[1])
         allowed = request.way_mask & ~pinned & (0xFF if request.time_critical else ~locked)
         tags = self.slc[sset]
         for way in range(WAYS):

@@ -119,6 +119,8 @@ module tb_lookup
   logic                rsp_back_inval_valid;
   line_addr_t          rsp_back_inval_line;
   cluster_mask_t       rsp_back_inval_targets;
+  logic                rsp_back_inval_slc_hit;
+  slc_way_t            rsp_back_inval_slc_way;
   logic                rsp_slc_hit;
   logic                rsp_slc_dirty;
   logic                rsp_slc_fill;
@@ -148,6 +150,8 @@ module tb_lookup
   assign rsp_back_inval_valid   = rsp.back_inval_valid;
   assign rsp_back_inval_line    = rsp.back_inval_line;
   assign rsp_back_inval_targets = rsp.back_inval_targets;
+  assign rsp_back_inval_slc_hit = rsp.back_inval_slc_hit;
+  assign rsp_back_inval_slc_way = rsp.back_inval_slc_way;
   assign rsp_slc_hit            = rsp.slc_hit;
   assign rsp_slc_dirty          = rsp.slc_dirty;
   assign rsp_slc_fill           = rsp.slc_fill;

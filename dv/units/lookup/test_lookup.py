@@ -175,6 +175,9 @@ class Bench:
             seen["back_inval"] = ((get("back_inval_line"), get("back_inval_targets"))
                                   if get("back_inval_valid") else None)
             want["back_inval"] = exp["back_inval"]
+            seen["back_inval_slc"] = (get("back_inval_slc_way") if get("back_inval_slc_hit")
+                                      else None)
+            want["back_inval_slc"] = exp["back_inval_slc"]
             seen["slc_victim"] = ((get("slc_victim_line"), bool(get("slc_victim_dirty")))
                                   if get("slc_victim_valid") else None)
             want["slc_victim"] = exp["slc_victim"]
@@ -334,3 +337,35 @@ async def victim_line_sent_back(dut):
     await bench.step(Request(op="ReadUnique", requester=1, line=victim, entry=2))
     await bench.drain()
     assert bench.retries == 1, "the lookup of the victim line was not sent back"
+
+
+@cocotb.test()
+async def victim_way_kept_from_fill(dut):
+    """A read whose filter victim sits in the only SLC way its mask allows, and
+    an IO read right behind it in the same SLC set, both go without a fill."""
+    bench = Bench(dut)
+    if not bench.hn:
+        dut._log.info("the pool build has no filter")
+        return
+    await bench.reset()
+    model = bench.model
+    lines = pool_lines(bench.filter_sets, [9], WAYS + 2)
+    for cluster, line in enumerate(lines[:WAYS]):
+        await bench.step(Request(op="ReadShared", requester=cluster % 4, line=line, entry=cluster))
+    await bench.drain()
+
+    filter_way = model.filter_victim(9 % model.filter_sets, set())
+    victim = model.filter[9 % model.filter_sets][filter_way].line
+    slc_set = model.slc[victim % model.slc_sets]
+    slc_way = next(way for way, tag in enumerate(slc_set) if tag.valid and tag.line == victim)
+    newcomer, io_line = lines[WAYS], lines[WAYS + 1]
+
+    checked = bench.checked
+    await bench.step(Request(op="ReadShared", requester=1, line=newcomer, entry=8,
+                             way_mask=1 << slc_way, time_critical=True))
+    await bench.step(Request(op="IoRead", requester=4, line=io_line, entry=9, shareable=False,
+                             way_mask=1 << slc_way, time_critical=True))
+    await bench.drain()
+    assert bench.checked == checked + 2
+    assert slc_set[slc_way].valid and slc_set[slc_way].line == victim, "the victim's SLC way was filled"
+    assert all(tag.line not in (newcomer, io_line) for tag in slc_set if tag.valid)
