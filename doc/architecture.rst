@@ -100,7 +100,13 @@ and the filter is always a superset of the real copies.
 
 When a cluster read needs a filter entry and the set is full, the lookup
 also picks a victim line and hands its presence bits to the entry, which
-back-invalidates it alongside its own work.
+back-invalidates it alongside its own work. If the victim line is in the
+SLC, the entry also keeps its way pinned until the back-invalidation is
+over, and the lookup's own fill skips that way. A filter set always lies
+inside one SLC set (an elaboration check), so the victim's SLC copy is in
+the tag set the lookup has just read. We compare every filter line with
+every SLC tag in parallel and let the victim choice only pick a row, which
+keeps the compare off the victim path.
 
 Snoop engine
 ~~~~~~~~~~~~

@@ -1044,6 +1044,11 @@ evicts a line that has no transaction waiting on it and sends
 SnpCleanInvalid to every cluster present for it. Dirty data from the
 back-invalidation is written into the SLC if the line is there, else to
 DRAM. The requester's own response does not wait for the back-invalidation.
+
+If the victim line is in the SLC when the filter evicts it, its SLC way is
+pinned from that lookup until the back-invalidation ends. No fill takes the
+way in that time, the requester's own fill included, so the line is still
+there when its dirty data comes back and costs no DRAM write.
 A back-invalidation uses snoop identifier bit 0 = 1 and the same contract
 as any snoop.
 
@@ -1230,7 +1235,10 @@ is written in several registers, software disables it while changing it.
 The way mask limits the SLC ways a fill of that region may use. Best-effort
 regions (time critical = 0) also may not fill the ways in ``LOCKED_WAYS``.
 When no allowed way is free of pending work, the access does not allocate.
-A read then returns without filling, and a write goes to DRAM.
+A read then returns without filling, and a write goes to DRAM. A way pinned
+for a back-invalidation counts as pending work. For example, a cluster read
+whose region allows SLC way 0 only, and whose filter victim sits in way 0,
+does not allocate, and the victim line stays in way 0.
 
 Maintenance engine
 ------------------

@@ -412,8 +412,7 @@ but they cannot tell which trial met the cycle exactly.
        back-invalidation writes the dirty line into its own way, and the
        new line does not allocate, so the next read of the victim line
        needs no DRAM read and the next read of the new line does. The way
-       mask stands in for the SLC replacement order. This test fails and
-       is listed as a known issue.
+       mask stands in for the SLC replacement order.
    * - LP-2
      - Entry P (ReadShared L1) has passed lookup. In the cycle P finishes
        with L1, a ReadShared of L1 from the other cluster is admitted. The
