@@ -1044,13 +1044,14 @@ evicts a line that has no transaction waiting on it and sends
 SnpCleanInvalid to every cluster present for it. Dirty data from the
 back-invalidation is written into the SLC if the line is there, else to
 DRAM. The requester's own response does not wait for the back-invalidation.
+A back-invalidation uses snoop identifier bit 0 = 1 and the same contract
+as any snoop.
 
 If the victim line is in the SLC when the filter evicts it, its SLC way is
 pinned from that lookup until the back-invalidation ends. No fill takes the
-way in that time, the requester's own fill included, so the line is still
-there when its dirty data comes back and costs no DRAM write.
-A back-invalidation uses snoop identifier bit 0 = 1 and the same contract
-as any snoop.
+way in that time, the requester's own fill included. A fill therefore never
+drops the victim line before its dirty data comes back, and that data costs
+no DRAM write.
 
 AXI4 IO ports
 -------------
