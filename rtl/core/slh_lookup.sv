@@ -161,7 +161,6 @@ module slh_lookup
   slc_way_mask_t slc_pinned;
   slc_way_mask_t slc_allowed;
   slc_way_mask_t recent_pinned;
-  slc_way_mask_t victim_pinned;
   logic          slc_fill_found;
   slc_way_t      slc_fill_way;
   line_addr_t    line;
@@ -201,6 +200,13 @@ module slh_lookup
     `SLH_ASSERT(pool_has_no_snoops, !(rsp_valid_o && rsp_o.snoop_valid))
   end
 
+  // Filter victim in the SLC
+  logic          [FilterWays-1:0][SlcWays-1:0] filter_line_in_slc;
+  logic                                        filter_allocate;
+  slc_way_mask_t                               victim_slc_ways;
+  logic                                        victim_slc_hit;
+  slc_way_t                                    victim_slc_way;
+
   slh_slc_tags #(
       .SlcKib     (SlcKib),
       .BufferDepth(BufferDepth),
@@ -221,7 +227,9 @@ module slh_lookup
       .pin_line_i     ({bi_pin_line_i, pin_line_i}),
       .pin_way_i      ({bi_pin_way_i, pin_way_i}),
       .recent_pinned_i(recent_pinned),
-      .victim_pinned_i(victim_pinned),
+      .victim_rows_i  (filter_line_in_slc),
+      .evicting_i     (filter_allocate),
+      .victim_way_i   (filter_victim_way),
       .way_mask_i     (stage2_req_q.way_mask),
       .time_critical_i(stage2_req_q.time_critical),
       .locked_ways_i  (locked_ways_i),
@@ -318,7 +326,6 @@ module slh_lookup
   // Filter update
   logic          filter_consulted;
   logic          filter_update;
-  logic          filter_allocate;
   logic          back_inval;
   cluster_mask_t new_presence;
   logic          new_owner_valid;
@@ -368,17 +375,14 @@ module slh_lookup
 
   // SLC way of the filter victim. Every filter line is compared with every SLC
   // tag while the victim is still being chosen, and the victim only selects a
-  // row, to keep the compare off the victim choice. A filter set lies inside
-  // one SLC set, so the tag bits above the SLC set index decide.
-  logic          [FilterWays-1:0][SlcWays-1:0] filter_line_in_slc;
-  slc_way_mask_t                               victim_slc_ways;
-  logic                                        victim_slc_hit;
-  slc_way_t                                    victim_slc_way;
-
+  // row, so the compare stays off the victim choice. The fill choice in the
+  // tag store does the same. A filter set lies inside one SLC set, so the tag
+  // bits above the SLC set index decide.
   always_comb begin
     for (int unsigned filter_index = 0; filter_index < FilterWays; filter_index++) begin
       for (int unsigned slc_index = 0; slc_index < SlcWays; slc_index++) begin
-        filter_line_in_slc[filter_index][slc_index] = slc_set.ways[slc_index].valid
+        filter_line_in_slc[filter_index][slc_index] = filter_set.ways[filter_index].valid
+            && slc_set.ways[slc_index].valid
             && (filter_set.ways[filter_index].line[LineAddrWidth-1:SlcSetWidth]
                 == slc_set.ways[slc_index].line[LineAddrWidth-1:SlcSetWidth]);
       end
@@ -386,8 +390,7 @@ module slh_lookup
   end
 
   assign victim_slc_ways = filter_line_in_slc[filter_victim_way];
-  assign victim_pinned   = back_inval ? victim_slc_ways : '0;
-  assign victim_slc_hit  = victim_pinned != '0;
+  assign victim_slc_hit  = back_inval && (victim_slc_ways != '0);
 
   always_comb begin
     victim_slc_way = '0;

@@ -1,9 +1,10 @@
 // SLC tag array, way pinning and fill victim choice
 //
 // One row holds the eight tags of a set and the set's replacement pointer. A
-// way is pinned while a tracker entry still reads or writes it, and a pinned
-// way is never chosen for a fill. Fills pick the first invalid allowed way,
-// else the next allowed way from the pointer, and give up when none is left.
+// way is pinned while a tracker entry still reads or writes it, and so is the
+// way of the line that the lookup evicts from the filter. A pinned way is never
+// chosen for a fill. Fills pick the first invalid allowed way, else the next
+// allowed way from the pointer, and give up when none is left.
 `include "slh_assert.svh"
 
 module slh_slc_tags
@@ -38,8 +39,12 @@ module slh_slc_tags
     input line_addr_t    [Pins-1:0] pin_line_i,
     input slc_way_t      [Pins-1:0] pin_way_i,
     input slc_way_mask_t            recent_pinned_i,
-    // Way of the filter victim line that this lookup back-invalidates
-    input slc_way_mask_t            victim_pinned_i,
+
+    // SLC ways holding the line of each filter way, and the filter way this
+    // lookup evicts, whose SLC way is kept for the back-invalidation
+    input slc_way_mask_t [FilterWays-1:0] victim_rows_i,
+    input logic                           evicting_i,
+    input filter_way_t                    victim_way_i,
 
     // Fill choice on set_o
     input  slc_way_mask_t way_mask_i,
@@ -138,32 +143,59 @@ module slh_slc_tags
     end
   end
 
-  assign pinned_o  = tracker_pinned_q | recent_pinned_i | victim_pinned_i;
+  typedef struct packed {
+    logic     found;
+    slc_way_t way;
+  } fill_choice_t;
+
+  // First invalid allowed way, else the first allowed way from the pointer
+  function automatic fill_choice_t choose_fill(slc_way_mask_t allowed, slc_tag_set_t tags);
+    fill_choice_t choice;
+    slc_way_t     way;
+    choice.found = 1'b0;
+    choice.way   = tags.next_victim;
+    for (int step = SlcWays - 1; step >= 0; step--) begin
+      way = tags.next_victim + slc_way_t'(step);
+      if (allowed[way]) begin
+        choice.found = 1'b1;
+        choice.way   = way;
+      end
+    end
+    for (int way_index = SlcWays - 1; way_index >= 0; way_index--) begin
+      if (allowed[way_index] && !tags.ways[way_index].valid) begin
+        choice.found = 1'b1;
+        choice.way   = slc_way_t'(way_index);
+      end
+    end
+    return choice;
+  endfunction
+
+  slc_way_mask_t                  usable;
+  slc_way_mask_t                  victim_pinned;
+  fill_choice_t                   choice_keep_all;
+  fill_choice_t  [FilterWays-1:0] choice_evicting;
+  fill_choice_t                   fill_choice;
+
+  assign victim_pinned = evicting_i ? victim_rows_i[victim_way_i] : '0;
+  assign pinned_o = tracker_pinned_q | recent_pinned_i | victim_pinned;
 
   // Best-effort fills leave the locked ways alone
-  assign allowed_o = way_mask_i & ~pinned_o & (time_critical_i ? '1 : ~locked_ways_i);
+  assign usable = way_mask_i & ~(tracker_pinned_q | recent_pinned_i)
+      & (time_critical_i ? '1 : ~locked_ways_i);
+  assign allowed_o = usable & ~victim_pinned;
 
-  // Fill choice
+  // Fill choice. The filter victim is known late, so we choose a way for
+  // every filter way it could be and let the victim pick one.
   always_comb begin
-    slc_way_t way;
-    fill_found_o = 1'b0;
-    fill_way_o   = set_o.next_victim;
-
-    for (int step = SlcWays - 1; step >= 0; step--) begin
-      way = set_o.next_victim + slc_way_t'(step);
-      if (allowed_o[way]) begin
-        fill_found_o = 1'b1;
-        fill_way_o   = way;
-      end
-    end
-
-    for (int way_index = SlcWays - 1; way_index >= 0; way_index--) begin
-      if (allowed_o[way_index] && !set_o.ways[way_index].valid) begin
-        fill_found_o = 1'b1;
-        fill_way_o   = slc_way_t'(way_index);
-      end
+    choice_keep_all = choose_fill(usable, set_o);
+    for (int unsigned way = 0; way < FilterWays; way++) begin
+      choice_evicting[way] = choose_fill(usable & ~victim_rows_i[way], set_o);
     end
   end
+
+  assign fill_choice  = evicting_i ? choice_evicting[victim_way_i] : choice_keep_all;
+  assign fill_found_o = fill_choice.found;
+  assign fill_way_o   = fill_choice.way;
 
   // Checks
   `SLH_ASSERT_INIT(slc_size, (SlcKib == SlcKibFull) || (SlcKib == SlcKibSmall))
