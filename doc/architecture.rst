@@ -105,8 +105,9 @@ SLC, the entry also keeps its way pinned until the back-invalidation is
 over, and the lookup's own fill skips that way. A filter set always lies
 inside one SLC set (an elaboration check), so the victim's SLC copy is in
 the tag set the lookup has just read. We compare every filter line with
-every SLC tag in parallel and let the victim choice only pick a row, which
-keeps the compare off the victim path.
+every SLC tag in parallel, and the tag store chooses a fill way for each
+filter way that could be the victim. The victim choice then only selects
+one of them, which keeps the compare and the fill choice off its path.
 
 Snoop engine
 ~~~~~~~~~~~~
