@@ -1047,6 +1047,12 @@ DRAM. The requester's own response does not wait for the back-invalidation.
 A back-invalidation uses snoop identifier bit 0 = 1 and the same contract
 as any snoop.
 
+If the victim line is in the SLC when the filter evicts it, its SLC way is
+pinned from that lookup until the back-invalidation ends. No fill takes the
+way in that time, the requester's own fill included. A fill therefore never
+drops the victim line before its dirty data comes back, and that data costs
+no DRAM write.
+
 AXI4 IO ports
 -------------
 
@@ -1230,7 +1236,10 @@ is written in several registers, software disables it while changing it.
 The way mask limits the SLC ways a fill of that region may use. Best-effort
 regions (time critical = 0) also may not fill the ways in ``LOCKED_WAYS``.
 When no allowed way is free of pending work, the access does not allocate.
-A read then returns without filling, and a write goes to DRAM.
+A read then returns without filling, and a write goes to DRAM. A way pinned
+for a back-invalidation counts as pending work. For example, a cluster read
+whose region allows SLC way 0 only, and whose filter victim sits in way 0,
+does not allocate, and the victim line stays in way 0.
 
 Maintenance engine
 ------------------
