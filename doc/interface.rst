@@ -1035,30 +1035,100 @@ as any snoop.
 AXI4 IO ports
 -------------
 
-Every AXI port accepts up to 16 outstanding transactions, reads and writes
-together, counted from the AW or AR handshake to the B handshake or the last
-R beat. With 16 outstanding it holds ``io_aw_ready_o`` and ``io_ar_ready_o``
-low, except in a cycle in which one of them ends, because the slot that ends
-can take a new transaction in that same cycle. The port may hold ``io_w_ready_o`` low until it has accepted the AW of
-the burst.
+Each AXI port takes every burst that AXI4 allows: INCR of 1 to 256 beats,
+WRAP of 2, 4, 8 or 16 beats and FIXED of 1 to 16 beats, with any AxSIZE from
+1 to 16 bytes and any start address. Beat addresses and the byte lanes of
+narrow and unaligned beats follow AXI4. The port cuts a burst into pieces.
+A piece is a run of consecutive beats whose addresses lie in one 64-byte
+line, as long as the burst allows, and each piece is one transaction in the
+tracker.
 
-This release supports single-line bursts only. A burst is single-line when
-every byte it addresses (with WRAP wrapping and FIXED repeating its address)
-lies in one 64-byte aligned line. Any burst type and size is accepted on
-that condition. A write merges its beats into the line with their strobes,
-where a later beat overrides an earlier one on the same byte. A burst that
-crosses a line boundary gets SLVERR on every R beat, or one SLVERR B after
-all its W beats, with no side effect. It still keeps AXI order within its
-ID.
+.. list-table:: Examples of pieces
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Burst
+     - Pieces, in beat order
+   * - INCR, 4 beats of 16 bytes at 0x1000
+     - One piece, line 0x1000
+   * - INCR, 4 beats of 16 bytes at 0x1030
+     - Line 0x1000 (beat 0), line 0x1040 (beats 1 to 3)
+   * - INCR, 256 beats of 16 bytes at 0x3000
+     - 64 pieces, lines 0x3000 to 0x3FC0, four beats each
+   * - INCR, 256 beats of 1 byte at 0x5020
+     - Lines 0x5000 (32 beats), 0x5040, 0x5080, 0x50C0 (64 beats each) and
+       0x5100 (32 beats)
+   * - WRAP, 4 beats of 8 bytes at 0x2018
+     - One piece, line 0x2000. The burst wraps inside the line.
+   * - WRAP, 8 beats of 16 bytes at 0x2050
+     - Line 0x2040 (beats 0 to 2), line 0x2000 (beats 3 to 6), line 0x2040
+       again (beat 7)
+   * - FIXED, any length
+     - One piece
+
+Outstanding bursts
+~~~~~~~~~~~~~~~~~~
+
+A port holds up to 16 bursts, reads and writes together. A burst is
+outstanding from its AW or AR handshake to its B handshake or the handshake
+of its last R beat, whatever the number of its pieces. While 16 are
+outstanding the port holds ``io_aw_ready_o`` and ``io_ar_ready_o`` low. A
+burst that ends frees its place for an AW or AR in the next cycle.
+
+Write data
+~~~~~~~~~~
+
+W beats belong to the accepted AWs in AW order. The port raises
+``io_w_ready_o`` for a burst only after its AW handshake, so W beats that
+arrive before their AW wait on the channel. The port counts the beats of a
+burst from AxLEN, and WLAST must agree with it. A master may spread the
+beats of a burst over any number of cycles.
+
+The beats of a piece are merged into one 64-byte line with their strobes,
+in beat order, so a later beat overrides an earlier one on the same byte.
+Strobes on byte lanes outside the bytes that AXI4 assigns to a beat are
+ignored. A piece is complete, and is offered for admission, when its last
+beat is in. The port has four write line buffers, and a beat that starts a
+new piece needs a free one, so ``io_w_ready_o`` can be low while four
+complete pieces wait for admission or for the tracker to read them.
+
+A write piece is full-line when its merged strobes cover all 64 bytes of
+its line, and partial otherwise. A partial piece merges its strobed bytes
+into the current line. A piece with no strobe set is a partial write that
+changes no byte. For example, a FIXED write of four 16-byte beats to 0x4000
+with strobes 0x000F, 0x00F0, 0x0F00 and 0x00FF writes bytes 0 to 11, and
+bytes 0 to 7 take the data of the fourth beat.
+
+Read data
+~~~~~~~~~
+
+Every R beat carries the whole 16-byte chunk of its line that holds the
+beat's address, taken from the line as its piece read it. The lanes that
+the beat does not address carry the other bytes of that chunk. The port
+sends the beats of one piece back to back, apart from R backpressure, and
+interleaves beats of different bursts only between pieces. It has four read
+line buffers, and a read piece is offered for admission only with one of
+them reserved.
+
+Admission and order
+~~~~~~~~~~~~~~~~~~~
+
+Read pieces enter admission in AR order, burst after burst, and write pieces
+in the order they become complete, which is AW order. When both directions
+have a piece ready, the port alternates between them. A piece waits in the
+port while the port already has a piece of the same line in the tracker,
+from its offer to its response. The pieces behind it in the same direction
+wait as well, but the other direction goes on.
 
 A transaction is snoopable when ``AxUSER[0]`` and ``AxCACHE[1]`` are both
 set and its region is shareable. In the pool build nothing is snoopable.
+Each piece takes the attribute of its burst and the region of its own line.
 
 .. list-table::
    :header-rows: 1
    :widths: 22 26 22 30
 
-   * - Access
+   * - Piece
      - Snoops sent
      - Data
      - Filter after
@@ -1068,7 +1138,7 @@ set and its region is shareable. In the pool build nothing is snoopable.
      - Unchanged
    * - Snoopable full-line write
      - SnpCleanInvalid to all present clusters
-     - New line into the SLC, dirty snoop data dropped
+     - New line into the SLC, dirty snoop data dropped, no read of the line
      - Entry invalidated
    * - Snoopable partial write
      - SnpCleanInvalid to all present clusters
@@ -1080,39 +1150,76 @@ set and its region is shareable. In the pool build nothing is snoopable.
      - SLC, else DRAM
      - Not read or written
 
-A write is full-line when its strobes together cover all 64 bytes of the
-line. A write with no strobe set is a partial write that changes no byte.
 Non-snoopable accesses do not see dirty data in cluster caches and do not
 invalidate cluster copies, so software must clean or invalidate those lines
 itself.
 
-Responses keep AXI order within an ID, and different IDs may complete in any
-order. Read data of different IDs may be interleaved beat by beat. A write
-is answered once its line is in the SLC or in the memory write queue, so a
-later DRAM write error is reported through ``IRQ_STATUS[2]`` and the log, not
-on B.
+Responses keep AXI order within an ID. The R beats of the bursts of one ID
+come in AR order and their B responses in AW order. Different IDs may
+complete in any order, and reads and writes are not ordered against each
+other. A write piece is answered once its line is in the SLC or in the
+memory write queue, so a later DRAM write error is reported through
+``IRQ_STATUS[2]`` and the log, not on B. AxLOCK, AxPROT and AxQOS are
+ignored, so an exclusive access is done as a normal one and answered OKAY.
+
+Responses and errors
+~~~~~~~~~~~~~~~~~~~~
+
+Every piece gets its own response from the tracker, and a burst completes
+every beat whatever its pieces get. Each R beat carries the response of its
+own piece, with zero data when that is an error. A write burst gets one B
+after the responses of all its pieces. Its response is DECERR if any piece
+got DECERR, else SLVERR if any piece got SLVERR, else OKAY. A piece with an
+error changes nothing, and the other pieces of the burst still take effect.
+For example, a 256-beat INCR write whose last 20 lines lie in no region
+writes its first 44 lines and is answered DECERR.
 
 .. list-table:: Error responses
    :header-rows: 1
 
    * - Cause
      - Response
-   * - Address in no enabled region
-     - DECERR
-   * - Requester not in the region's host mask
-     - SLVERR
-   * - DRAM read error
-     - SLVERR
-   * - Snoop timeout
-     - SLVERR
-   * - Burst crossing a line
-     - SLVERR
+   * - Piece in no enabled region
+     - DECERR on that piece
+   * - Requester not in the host mask of the piece's region
+     - SLVERR on that piece
+   * - DRAM read error for the piece
+     - SLVERR on that piece
+   * - Snoop timeout in the piece's round
+     - SLVERR on that piece
+   * - Burst that breaks the AXI4 rules
+     - SLVERR on the whole burst
 
-An error read returns ``len + 1`` beats, all with the error response and
-with undefined data. An error write changes nothing in memory, with one
-exception. A partial write that needs the rest of its line from DRAM for an
-SLC fill, and gets a DRAM read error, still writes its strobed bytes to DRAM
-and answers SLVERR.
+A burst breaks the AXI4 rules when any of these holds:
+
+* AxSIZE is larger than 16 bytes (5, 6 or 7).
+* AxBURST is 3.
+* A WRAP has a length other than 2, 4, 8 or 16 beats, or a start address
+  that is not aligned to AxSIZE.
+* A FIXED has more than 16 beats.
+* An INCR crosses a 4 KiB boundary, which means that its start address with
+  the low AxSIZE bits cleared, plus ``(AxLEN + 1) << AxSIZE``, lies past the
+  next 4 KiB boundary.
+
+Such a burst is not split and nothing of it is admitted. A read returns
+``AxLEN + 1`` beats, each SLVERR with zero data. A write takes all its W
+beats, drops them and gets one SLVERR B. The burst still counts as
+outstanding and keeps AXI order within its ID.
+
+An error write piece changes nothing in memory, with one exception. A
+partial piece that needs the rest of its line from DRAM for an SLC fill, and
+gets a DRAM read error, still writes its strobed bytes to DRAM and answers
+SLVERR.
+
+Latency of bursts
+~~~~~~~~~~~~~~~~~
+
+Latency is stated per piece and per burst. The latency monitors count each
+piece as one transaction of the port, from its eligibility to its last
+response beat leaving the home, which is its tracker response or the fourth
+read data beat into the port. `Latency bound <latency.rst>`_ gives the bound
+of one piece and of a burst of N pieces, which holds when the master keeps
+its W beats coming and takes R and B without a stall.
 
 DRAM master
 -----------
@@ -1343,14 +1450,24 @@ requests can meet on one address or resource.
    * - One cluster, same line
      - Not allowed. A cluster keeps one transaction per line in flight and
        waits for a write-back's response before a new request to the line.
-   * - One AXI port, a second piece to a line it already has in the tracker
-     - The piece waits in the port until the first finishes with the line.
-       Reads and writes are admitted in arrival order within each direction,
-       so later pieces in the same direction wait behind it.
-   * - One AXI port, two IDs, same address
-     - Order free. The testbench must accept either order.
+   * - One AXI port, a piece to a line it already has in the tracker
+     - The piece waits in the port until the earlier one has its response.
+       Later pieces in the same direction wait behind it.
+   * - One WRAP burst, two pieces on one line
+     - The second piece is admitted after the first has its response, so
+       its beats override the first piece's beats on the same bytes.
+   * - One AXI port, two bursts in the same direction on one line
+     - Executed in AR order for reads and AW order for writes, whatever
+       their IDs.
    * - One AXI port, a read and a write to the same address in flight
      - Order free, as AXI has no order between its read and write channels.
+   * - Two AXI ports, or an AXI port and a cluster, on one line
+     - Serialized in admission order, piece by piece. The pieces of two
+       bursts can alternate on a line they share, so the testbench must
+       accept any order of pieces.
+   * - Write burst with an error on some of its pieces
+     - The other pieces take effect, and the B carries DECERR or SLVERR as
+       in `Responses and errors`_.
    * - Snoop meets a buffered write-back of the line
      - As in `Write-back crossing`_. An invalidating snoop takes the data
        and supersedes the write-back. SnpShared gets a clean copy and the

@@ -250,6 +250,34 @@ completed, which takes no longer than the bound across the swap itself.
 Two frames are enough for every case above. It then writes the new table's
 value.
 
+AXI bursts
+----------
+
+An AXI port sends each burst to the tracker as pieces, one per run of beats
+in one line, and every bound above is the bound of one piece. The monitors
+count pieces too, so ``MAX_LATENCY`` and ``OVER_COUNT`` of an AXI port are
+per piece. A burst of ``N`` pieces is bounded by chaining its pieces. The
+next piece is eligible at most 46 cycles (the retire allowance in
+`Measuring at the pins`_) after the last response beat of the one before,
+because that is when the port's reserved entry is free again. With the
+other direction of the port idle, the last response beat of the burst comes
+at most
+
+.. code-block:: text
+
+   T(N) = N * L(r) + (N - 1) * 46
+
+cycles after its first piece became eligible. While the port also has
+pieces of the other direction to offer, it alternates, so up to ``N - 1``
+pieces of that direction can come between ours and the bound is
+``T(2N - 1)``. For a read, the R beats of the last piece follow at one per
+cycle when the master keeps ``io_r_ready_i`` high.
+
+For example, AXI port 0 in a private region has ``L`` = 157. A 256-beat
+INCR read of 16-byte beats is 64 pieces, so its last line reaches the port
+at most 64 x 157 + 63 x 46 = 12,946 cycles after its first piece became
+eligible, and its four R beats follow at one per cycle.
+
 Measuring at the pins
 ---------------------
 
