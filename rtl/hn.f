@@ -11,6 +11,8 @@ rtl/common/slh_ram_sp.sv
 rtl/port/slh_cluster_wb.sv
 rtl/port/slh_cluster_port.sv
 rtl/port/slh_io_wdata.sv
+rtl/port/slh_io_split.sv
+rtl/port/slh_io_offer.sv
 rtl/port/slh_io_rdata.sv
 rtl/port/slh_io_port.sv
 rtl/adm/slh_tdma.sv

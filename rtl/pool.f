@@ -9,6 +9,8 @@ rtl/common/slh_fifo.sv
 rtl/common/slh_rr_arb.sv
 rtl/common/slh_ram_sp.sv
 rtl/port/slh_io_wdata.sv
+rtl/port/slh_io_split.sv
+rtl/port/slh_io_offer.sv
 rtl/port/slh_io_rdata.sv
 rtl/port/slh_io_port.sv
 rtl/adm/slh_tdma.sv

@@ -1,11 +1,11 @@
 // AXI4 IO-coherent slave port
 //
-// Every accepted AW or AR takes one of 16 slots until its B or last R beat,
-// and the slot number is the tag the tracker sees. Reads and writes enter
-// admission in their own arrival order, a piece waits while the port already
-// has its line in the tracker, and a read is offered only with a line buffer
-// reserved for its data. Responses leave in AXI order within an ID, tracked by
-// a mask of the older slots of the same ID and direction.
+// Every accepted AW or AR takes one of 16 slots until its B or last R beat.
+// Bursts are cut into line pieces, reads by the splitter and writes as their
+// beats arrive, and each piece goes to the tracker on its own. A write slot
+// counts its pieces in flight and is answered after the last one, while a
+// read slot sends its pieces on R as they come back. Responses leave in AXI
+// order within an ID, tracked by a mask of the older slots of the same ID.
 module slh_io_port
   import slh_pkg::*;
   import slh_io_pkg::*;
@@ -51,38 +51,39 @@ module slh_io_port
     output logic       buf_superseded_o
 );
 
-
   `include "slh_assert.svh"
 
+  localparam int unsigned Pieces = io_pieces(Build);
+  localparam int unsigned PieceWidth = (Pieces > 1) ? $clog2(Pieces) : 1;
+  localparam int unsigned PendingWidth = $clog2(Pieces + 1);
   localparam int unsigned ReadBufferWidth = (IoReadBuffers > 1) ? $clog2(IoReadBuffers) : 1;
   localparam int unsigned WriteBufferWidth = (IoWriteBuffers > 1) ? $clog2(IoWriteBuffers) : 1;
-  localparam int unsigned TagPadWidth = TxnIdWidth - IoSlotWidth;
 
   typedef logic [ReadBufferWidth-1:0] read_buffer_t;
+  typedef logic [WriteBufferWidth-1:0] write_buffer_t;
+  typedef logic [PieceWidth-1:0] piece_t;
+  typedef logic [PendingWidth-1:0] pending_t;
   typedef logic [IoSlots-1:0] slot_mask_t;
-  typedef logic [$clog2(IoSlots+1)-1:0] slot_count_t;
 
-  typedef enum logic [2:0] {
-    SlotFree     = 3'd0,
-    SlotData     = 3'd1,
-    SlotQueued   = 3'd2,
-    SlotOffered  = 3'd3,
-    SlotAdmitted = 3'd4,
-    SlotDone     = 3'd5,
-    SlotSending  = 3'd6,
-    SlotRetiring = 3'd7
+  typedef enum logic [1:0] {
+    SlotFree     = 2'd0,
+    SlotBusy     = 2'd1,
+    SlotDone     = 2'd2,
+    SlotRetiring = 2'd3
   } slot_state_e;
 
+  // The burst offset of a read moves on with every piece sent on R
   typedef struct packed {
     logic                  write;
     logic [AxiIdWidth-1:0] id;
-    line_addr_t            line;
+    page_addr_t            page;
     io_burst_t             burst;
+    logic [7:0]            count;
     logic                  snoop;
-    logic                  has_read_buffer;
-    read_buffer_t          read_buffer;
-    buf_index_t            write_buffer;
+    logic                  fault;
     axi_resp_e             resp;
+    logic                  last_taken;
+    pending_t              pending;
   } slot_t;
 
   // Slot table
@@ -91,7 +92,6 @@ module slh_io_port
   slot_mask_t  [IoSlots-1:0] wait_q;
   slot_mask_t                free_mask;
   slot_mask_t                retiring;
-  slot_mask_t                in_flight;
   slot_mask_t                freeing;
   slot_mask_t                released;
 
@@ -99,7 +99,6 @@ module slh_io_port
     for (int s = 0; s < IoSlots; s++) begin
       free_mask[s] = state_q[s] == SlotFree;
       retiring[s]  = state_q[s] == SlotRetiring;
-      in_flight[s] = (state_q[s] == SlotOffered) || (state_q[s] == SlotAdmitted);
     end
   end
 
@@ -143,10 +142,10 @@ module slh_io_port
   assign aw_take = aw_valid_i && aw_ready_o;
   assign ar_take = ar_valid_i && ar_ready_o;
 
-  assign aw_burst = burst_of(aw_i.addr[LineOffsetWidth-1:0], aw_i.len, aw_i.size, aw_i.burst);
-  assign ar_burst = burst_of(ar_i.addr[LineOffsetWidth-1:0], ar_i.len, ar_i.size, ar_i.burst);
-  assign aw_fault = !single_line(aw_burst);
-  assign ar_fault = !single_line(ar_burst);
+  assign aw_burst = burst_of(aw_i.addr[PageOffsetWidth-1:0], aw_i.len, aw_i.size, aw_i.burst);
+  assign ar_burst = burst_of(ar_i.addr[PageOffsetWidth-1:0], ar_i.len, ar_i.size, ar_i.burst);
+  assign aw_fault = !burst_legal(aw_burst);
+  assign ar_fault = !burst_legal(ar_burst);
 
   always_comb begin
     for (int s = 0; s < IoSlots; s++) begin
@@ -171,17 +170,25 @@ module slh_io_port
   end
 
   // Write data
-  logic                            wdata_done;
-  io_slot_t                        wdata_done_slot;
-  buf_index_t                      wdata_done_buffer;
-  logic                            wdata_done_fault;
-  line_strb_t [IoWriteBuffers-1:0] write_strb;
-  logic                            write_release;
-  io_slot_t                        rsp_slot;
-  logic                            w_ready;
+  logic          w_ready;
+  logic          fault_done;
+  io_slot_t      fault_slot;
+  logic          write_valid;
+  io_slot_t      write_slot;
+  line_in_page_t write_line_in_page;
+  write_buffer_t write_buffer;
+  line_strb_t    write_strb;
+  logic          write_last;
+  logic          take_write;
+  piece_t        take_piece;
+  logic          write_done;
+  io_slot_t      write_done_slot;
+  piece_t        write_done_piece;
+  axi_resp_e     write_done_resp;
 
   slh_io_wdata #(
-      .WriteBuffers(IoWriteBuffers)
+      .WriteBuffers(IoWriteBuffers),
+      .PieceWidth  (PieceWidth)
   ) u_wdata (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -192,163 +199,127 @@ module slh_io_port
       .w_valid_i      (w_valid_i),
       .w_ready_o      (w_ready),
       .w_i            (w_i),
-      .done_valid_o   (wdata_done),
-      .done_slot_o    (wdata_done_slot),
-      .done_buffer_o  (wdata_done_buffer),
-      .done_fault_o   (wdata_done_fault),
-      .strb_o         (write_strb),
+      .fault_done_o   (fault_done),
+      .fault_slot_o   (fault_slot),
+      .piece_valid_o  (write_valid),
+      .piece_slot_o   (write_slot),
+      .piece_line_o   (write_line_in_page),
+      .piece_buffer_o (write_buffer),
+      .piece_strb_o   (write_strb),
+      .piece_last_o   (write_last),
+      .piece_take_i   (take_write),
+      .piece_take_id_i(take_piece),
       .buf_read_i     (buf_read_i),
       .buf_index_i    (buf_index_i),
       .buf_data_o     (buf_data_o),
       .buf_strb_o     (buf_strb_o),
-      .release_valid_i(write_release),
-      .release_slot_i (rsp_slot)
+      .release_valid_i(write_done),
+      .release_piece_i(write_done_piece)
   );
 
   assign w_ready_o = init_done_i && w_ready;
   assign buf_superseded_o = 1'b0;
 
-  // Admission order, reads and writes apart
-  logic        read_queue_ready;
-  logic        read_queue_valid;
-  io_slot_t    read_head;
-  logic        read_pop;
-  logic        write_queue_ready;
-  logic        write_queue_valid;
-  io_slot_t    write_head;
-  logic        write_pop;
-  slot_count_t read_queue_count;
-  slot_count_t write_queue_count;
+  // Read pieces
+  io_slot_t   split_head;
+  logic       read_valid;
+  io_slot_t   read_slot;
+  line_addr_t read_line;
+  logic       read_snoop;
+  logic       take_read;
 
-  slh_fifo #(
-      .DEPTH             (IoSlots),
-      .payload_t         (io_slot_t),
-      .INPUT_STABLE_CHECK(1'b0)
-  ) u_read_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (ar_take && !ar_fault),
-      .in_ready_o (read_queue_ready),
-      .in_data_i  (ar_slot),
-      .out_valid_o(read_queue_valid),
-      .out_ready_i(read_pop),
-      .out_data_o (read_head),
-      .count_o    (read_queue_count)
-  );
-
-  slh_fifo #(
-      .DEPTH             (IoSlots),
-      .payload_t         (io_slot_t),
-      .INPUT_STABLE_CHECK(1'b0)
-  ) u_write_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (wdata_done && !wdata_done_fault),
-      .in_ready_o (write_queue_ready),
-      .in_data_i  (wdata_done_slot),
-      .out_valid_o(write_queue_valid),
-      .out_ready_i(write_pop),
-      .out_data_o (write_head),
-      .count_o    (write_queue_count)
+  slh_io_split u_split (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (ar_take && !ar_fault),
+      .push_slot_i  (ar_slot),
+      .head_slot_o  (split_head),
+      .head_page_i  (slot_q[split_head].page),
+      .head_burst_i (slot_q[split_head].burst),
+      .head_snoop_i (slot_q[split_head].snoop),
+      .piece_valid_o(read_valid),
+      .piece_slot_o (read_slot),
+      .piece_line_o (read_line),
+      .piece_snoop_o(read_snoop),
+      .piece_take_i (take_read)
   );
 
   // Offer
   logic         read_buffer_available;
   read_buffer_t read_buffer_alloc;
-  logic         read_line_busy;
-  logic         write_line_busy;
-  logic         read_ok;
-  logic         write_ok;
-  logic         take_read;
-  logic         take_write;
-  logic         offer_turn_read_q;
-  logic         offer_valid_q;
-  io_slot_t     offer_slot_q;
-  adm_req_t     offer_q;
-  io_slot_t     take_slot;
-  adm_req_t     take_req;
+  logic         fill_valid;
+  read_buffer_t fill_buffer;
+  beat_index_t  fill_beat;
+  beat_t        fill_data;
+  axi_resp_e    fill_resp;
+  logic         fill_last;
+  logic         read_fail;
+  read_buffer_t read_fail_buffer;
+  axi_resp_e    read_fail_resp;
 
-  always_comb begin
-    read_line_busy  = 1'b0;
-    write_line_busy = 1'b0;
-    for (int s = 0; s < IoSlots; s++) begin
-      if (in_flight[s] && (slot_q[s].line == slot_q[read_head].line)) begin
-        read_line_busy = 1'b1;
-      end
-      if (in_flight[s] && (slot_q[s].line == slot_q[write_head].line)) begin
-        write_line_busy = 1'b1;
-      end
-    end
-  end
-
-  assign read_ok = read_queue_valid && !read_line_busy && read_buffer_available;
-  assign write_ok = write_queue_valid && !write_line_busy;
-  assign take_read = !offer_valid_q && read_ok && (!write_ok || offer_turn_read_q);
-  assign take_write = !offer_valid_q && write_ok && !take_read;
-  assign read_pop = take_read;
-  assign write_pop = take_write;
-  assign take_slot = take_read ? read_head : write_head;
-
-  always_comb begin
-    take_req.line   = slot_q[take_slot].line;
-    take_req.txn_id = {{TagPadWidth{1'b0}}, take_slot};
-    if (take_read) begin
-      take_req.op = slot_q[take_slot].snoop ? OpIoRead : OpNsRead;
-      take_req.strb = '0;
-      take_req.buf_index = '0;
-    end else begin
-      take_req.op = slot_q[take_slot].snoop ? OpIoWrite : OpNsWrite;
-      take_req.strb = write_strb[slot_q[take_slot].write_buffer[WriteBufferWidth-1:0]];
-      take_req.buf_index = slot_q[take_slot].write_buffer;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_valid_q <= 1'b0;
-      offer_slot_q <= '0;
-      offer_q <= '0;
-      offer_turn_read_q <= 1'b0;
-    end else begin
-      if (adm_pop_i) begin
-        offer_valid_q <= 1'b0;
-      end
-      if (take_read || take_write) begin
-        offer_valid_q <= 1'b1;
-        offer_slot_q <= take_slot;
-        offer_q <= take_req;
-      end
-      if (read_ok && write_ok && !offer_valid_q) begin
-        offer_turn_read_q <= !offer_turn_read_q;
-      end
-    end
-  end
-
-  assign adm_valid_o = offer_valid_q;
-  assign adm_req_o   = offer_q;
-
-  // Tracker responses
-  io_slot_t dat_slot;
-  logic     dat_last;
-
-  assign rsp_slot = io_slot_t'(port_rsp_i.txn_id);
-  assign dat_slot = io_slot_t'(port_dat_i.txn_id);
-  assign dat_last = port_dat_valid_i && (port_dat_i.beat == beat_index_t'(BeatsPerLine - 1));
-  assign write_release = port_rsp_valid_i && slot_q[rsp_slot].write;
+  slh_io_offer #(
+      .Pieces          (Pieces),
+      .ReadBufferWidth (ReadBufferWidth),
+      .WriteBufferWidth(WriteBufferWidth)
+  ) u_offer (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .read_valid_i           (read_valid),
+      .read_slot_i            (read_slot),
+      .read_line_i            (read_line),
+      .read_snoop_i           (read_snoop),
+      .read_buffer_available_i(read_buffer_available),
+      .read_buffer_i          (read_buffer_alloc),
+      .write_valid_i          (write_valid),
+      .write_slot_i           (write_slot),
+      .write_line_i           ({slot_q[write_slot].page, write_line_in_page}),
+      .write_snoop_i          (slot_q[write_slot].snoop),
+      .write_buffer_i         (write_buffer),
+      .write_strb_i           (write_strb),
+      .take_read_o            (take_read),
+      .take_write_o           (take_write),
+      .take_piece_o           (take_piece),
+      .adm_valid_o            (adm_valid_o),
+      .adm_req_o              (adm_req_o),
+      .adm_pop_i              (adm_pop_i),
+      .port_rsp_valid_i       (port_rsp_valid_i),
+      .port_rsp_i             (port_rsp_i),
+      .port_dat_valid_i       (port_dat_valid_i),
+      .port_dat_i             (port_dat_i),
+      .write_done_o           (write_done),
+      .write_done_slot_o      (write_done_slot),
+      .write_done_piece_o     (write_done_piece),
+      .write_done_resp_o      (write_done_resp),
+      .fill_valid_o           (fill_valid),
+      .fill_buffer_o          (fill_buffer),
+      .fill_beat_o            (fill_beat),
+      .fill_data_o            (fill_data),
+      .fill_resp_o            (fill_resp),
+      .fill_last_o            (fill_last),
+      .read_fail_o            (read_fail),
+      .read_fail_buffer_o     (read_fail_buffer),
+      .read_fail_resp_o       (read_fail_resp)
+  );
 
   // Read data
-  slot_mask_t read_ready;
-  slot_mask_t read_grant;
-  io_slot_t   read_pick;
-  logic       read_pick_valid;
-  logic       read_start_ready;
-  logic       read_start;
-  logic       read_done;
-  io_slot_t   read_done_slot;
+  slot_mask_t         head_ready;
+  slot_mask_t         read_ready;
+  slot_mask_t         read_grant;
+  io_slot_t           read_pick;
+  logic               read_pick_valid;
+  logic               read_start_ready;
+  logic               read_start;
+  logic               piece_sent;
+  io_slot_t           piece_sent_slot;
+  page_offset_t       piece_sent_offset;
+  logic         [7:0] piece_sent_count;
+  logic               read_done;
+  io_slot_t           read_done_slot;
 
   always_comb begin
     for (int s = 0; s < IoSlots; s++) begin
-      read_ready[s] = (state_q[s] == SlotDone) && !slot_q[s].write && (wait_q[s] == '0);
+      read_ready[s] = (state_q[s] == SlotBusy) && !slot_q[s].write && (wait_q[s] == '0) &&
+          (slot_q[s].fault || head_ready[s]);
     end
   end
 
@@ -369,28 +340,39 @@ module slh_io_port
   slh_io_rdata #(
       .ReadBuffers(IoReadBuffers)
   ) u_rdata (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .alloc_i           (take_read),
-      .available_o       (read_buffer_available),
-      .alloc_index_o     (read_buffer_alloc),
-      .fill_valid_i      (port_dat_valid_i),
-      .fill_buffer_i     (slot_q[dat_slot].read_buffer),
-      .fill_beat_i       (port_dat_i.beat),
-      .fill_data_i       (port_dat_i.data),
-      .start_valid_i     (read_pick_valid),
-      .start_ready_o     (read_start_ready),
-      .start_slot_i      (read_pick),
-      .start_id_i        (slot_q[read_pick].id),
-      .start_burst_i     (slot_q[read_pick].burst),
-      .start_has_buffer_i(slot_q[read_pick].has_read_buffer),
-      .start_buffer_i    (slot_q[read_pick].read_buffer),
-      .start_resp_i      (slot_q[read_pick].resp),
-      .done_valid_o      (read_done),
-      .done_slot_o       (read_done_slot),
-      .r_valid_o         (r_valid_o),
-      .r_ready_i         (r_ready_i),
-      .r_o               (r_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alloc_i            (take_read),
+      .alloc_slot_i       (read_slot),
+      .available_o        (read_buffer_available),
+      .alloc_index_o      (read_buffer_alloc),
+      .fill_valid_i       (fill_valid),
+      .fill_buffer_i      (fill_buffer),
+      .fill_beat_i        (fill_beat),
+      .fill_data_i        (fill_data),
+      .fill_resp_i        (fill_resp),
+      .fill_last_i        (fill_last),
+      .fail_valid_i       (read_fail),
+      .fail_buffer_i      (read_fail_buffer),
+      .fail_resp_i        (read_fail_resp),
+      .head_ready_o       (head_ready),
+      .start_valid_i      (read_pick_valid),
+      .start_ready_o      (read_start_ready),
+      .start_slot_i       (read_pick),
+      .start_id_i         (slot_q[read_pick].id),
+      .start_shape_i      (slot_q[read_pick].burst.shape),
+      .start_offset_i     (slot_q[read_pick].burst.offset),
+      .start_count_i      (slot_q[read_pick].count),
+      .start_fault_i      (slot_q[read_pick].fault),
+      .piece_done_o       (piece_sent),
+      .piece_done_slot_o  (piece_sent_slot),
+      .piece_done_offset_o(piece_sent_offset),
+      .piece_done_count_o (piece_sent_count),
+      .burst_done_o       (read_done),
+      .burst_done_slot_o  (read_done_slot),
+      .r_valid_o          (r_valid_o),
+      .r_ready_i          (r_ready_i),
+      .r_o                (r_o)
   );
 
   // Write responses
@@ -433,9 +415,28 @@ module slh_io_port
     end
   end
 
+  // Write pieces in flight per slot. A write is answered when the response
+  // of its last piece in flight arrives after its last piece was taken.
+  pending_t   [IoSlots-1:0] pending_next;
+  slot_mask_t               write_finished;
+
+  always_comb begin
+    for (int s = 0; s < IoSlots; s++) begin
+      pending_next[s] = slot_q[s].pending;
+      if (take_write && (write_slot == io_slot_t'(s))) begin
+        pending_next[s] = pending_next[s] + pending_t'(1);
+      end
+      if (write_done && (write_done_slot == io_slot_t'(s))) begin
+        pending_next[s] = pending_next[s] - pending_t'(1);
+      end
+      write_finished[s] = write_done && (write_done_slot == io_slot_t'(s)) &&
+          slot_q[s].last_taken && (pending_next[s] == '0);
+    end
+  end
+
   // Slot updates. A slot whose last R beat or B has been handed to the output
-  // register releases the transactions of its ID that wait behind it, but it
-  // stays counted as outstanding until the master takes that beat.
+  // register releases the bursts of its ID that wait behind it, but it stays
+  // counted as outstanding until the master takes that beat.
   logic     b_slot_valid_q;
   io_slot_t b_slot_q;
   logic     r_slot_valid_q;
@@ -493,6 +494,10 @@ module slh_io_port
     end else begin
       for (int s = 0; s < IoSlots; s++) begin
         wait_q[s] <= wait_q[s] & ~freeing;
+        slot_q[s].pending <= pending_next[s];
+        if (write_finished[s]) begin
+          state_q[s] <= SlotDone;
+        end
         if (freeing[s]) begin
           state_q[s] <= SlotRetiring;
         end
@@ -502,117 +507,86 @@ module slh_io_port
       end
 
       if (aw_take) begin
-        state_q[aw_slot] <= SlotData;
+        state_q[aw_slot] <= SlotBusy;
         wait_q[aw_slot] <= aw_older;
         slot_q[aw_slot] <= '{
             write: 1'b1,
             id: aw_i.id,
-            line: aw_i.addr[AddrWidth-1:LineOffsetWidth],
+            page: aw_i.addr[AddrWidth-1:PageOffsetWidth],
             burst: aw_burst,
+            count: '0,
             snoop: snoopable(aw_i.user, aw_i.cache),
-            has_read_buffer: 1'b0,
-            read_buffer: '0,
-            write_buffer: '0,
-            resp: aw_fault ? AxiRespSlvErr : AxiRespOkay
+            fault: aw_fault,
+            resp: aw_fault ? AxiRespSlvErr : AxiRespOkay,
+            last_taken: 1'b0,
+            pending: '0
         };
       end
 
       if (ar_take) begin
-        state_q[ar_slot] <= ar_fault ? SlotDone : SlotQueued;
+        state_q[ar_slot] <= SlotBusy;
         wait_q[ar_slot] <= ar_older;
         slot_q[ar_slot] <= '{
             write: 1'b0,
             id: ar_i.id,
-            line: ar_i.addr[AddrWidth-1:LineOffsetWidth],
+            page: ar_i.addr[AddrWidth-1:PageOffsetWidth],
             burst: ar_burst,
+            count: '0,
             snoop: snoopable(ar_i.user, ar_i.cache),
-            has_read_buffer: 1'b0,
-            read_buffer: '0,
-            write_buffer: '0,
-            resp: ar_fault ? AxiRespSlvErr : AxiRespOkay
+            fault: ar_fault,
+            resp: ar_fault ? AxiRespSlvErr : AxiRespOkay,
+            last_taken: 1'b0,
+            pending: '0
         };
       end
 
-      if (wdata_done) begin
-        state_q[wdata_done_slot] <= wdata_done_fault ? SlotDone : SlotQueued;
-        slot_q[wdata_done_slot].write_buffer <= wdata_done_buffer;
+      if (fault_done) begin
+        state_q[fault_slot] <= SlotDone;
       end
 
-      if (take_read || take_write) begin
-        state_q[take_slot] <= SlotOffered;
-      end
-      if (take_read) begin
-        slot_q[take_slot].has_read_buffer <= 1'b1;
-        slot_q[take_slot].read_buffer <= read_buffer_alloc;
+      if (take_write && write_last) begin
+        slot_q[write_slot].last_taken <= 1'b1;
       end
 
-      if (adm_pop_i) begin
-        state_q[offer_slot_q] <= SlotAdmitted;
+      if (write_done) begin
+        slot_q[write_done_slot].resp <= worse_resp(slot_q[write_done_slot].resp, write_done_resp);
       end
 
-      if (port_rsp_valid_i) begin
-        state_q[rsp_slot] <= SlotDone;
-        slot_q[rsp_slot].resp <= axi_resp_of(port_rsp_i.err);
-      end
-
-      if (port_dat_valid_i && (port_dat_i.err != ErrOkay)) begin
-        slot_q[dat_slot].resp <= axi_resp_of(port_dat_i.err);
-      end
-      if (dat_last) begin
-        state_q[dat_slot] <= SlotDone;
-      end
-
-      for (int s = 0; s < IoSlots; s++) begin
-        if (read_start && read_grant[s]) begin
-          state_q[s] <= SlotSending;
-        end
+      if (piece_sent) begin
+        slot_q[piece_sent_slot].burst.offset <= piece_sent_offset;
+        slot_q[piece_sent_slot].count <= piece_sent_count;
       end
     end
   end
 
   // Checks
-  `SLH_ASSERT(released_slot_retiring, (released & ~retiring) == '0)
-  `SLH_ASSERT(b_slot_tracked, b_valid_o |-> b_slot_valid_q)
-  `SLH_ASSERT(r_last_slot_tracked, r_valid_o && r_o.last |-> r_slot_valid_q)
-
-  logic        [TagPadWidth-1:0] rsp_tag_pad;
-  logic        [TagPadWidth-1:0] dat_tag_pad;
-  logic                          line_clash;
-  logic                          wait_on_free;
-  logic                          done_waiting;
-  slot_count_t                   queued_slots;
-  logic                          unused_state;
-
-  // Cache states in responses mean nothing to an IO requester
-  assign unused_state = ^{port_rsp_i.state, port_dat_i.state};
-
-  assign rsp_tag_pad  = port_rsp_i.txn_id[TxnIdWidth-1:IoSlotWidth];
-  assign dat_tag_pad  = port_dat_i.txn_id[TxnIdWidth-1:IoSlotWidth];
+`ifdef SLH_ASSERTS_ON
+  logic wait_on_free;
+  logic done_waiting;
+  logic pending_overflow;
 
   always_comb begin
-    line_clash   = 1'b0;
-    wait_on_free = 1'b0;
-    done_waiting = 1'b0;
-    queued_slots = '0;
+    wait_on_free     = 1'b0;
+    done_waiting     = 1'b0;
+    pending_overflow = 1'b0;
     for (int s = 0; s < IoSlots; s++) begin
-      for (int t = s + 1; t < IoSlots; t++) begin
-        if (in_flight[s] && in_flight[t] && (slot_q[s].line == slot_q[t].line)) begin
-          line_clash = 1'b1;
-        end
-      end
       if ((wait_q[s] & free_mask) != '0) begin
         wait_on_free = 1'b1;
       end
-      queued_slots = queued_slots + slot_count_t'(state_q[s] == SlotQueued);
       if ((state_q[s] == SlotDone) && (wait_q[s] != '0)) begin
         done_waiting = 1'b1;
+      end
+      if (32'(slot_q[s].pending) > Pieces) begin
+        pending_overflow = 1'b1;
       end
     end
   end
 
+`endif
+
   `SLH_ASSERT_INIT(requester_is_io_port, (Requester >= first_io_requester(Build
                    )) && (Requester < first_io_requester(Build) + num_io_ports(Build)))
-  `SLH_ASSERT_INIT(slot_fits_tag, IoSlotWidth <= TxnIdWidth)
+  `SLH_ASSERT_INIT(pieces_fit_tag, PieceWidth <= TxnIdWidth)
   `SLH_ASSERT(aw_held, aw_valid_i && !aw_ready_o |=> aw_valid_i && $stable(aw_i))
   `SLH_ASSERT(w_held, w_valid_i && !w_ready_o |=> w_valid_i && $stable(w_i))
   `SLH_ASSERT(ar_held, ar_valid_i && !ar_ready_o |=> ar_valid_i && $stable(ar_i))
@@ -621,32 +595,27 @@ module slh_io_port
   `SLH_ASSERT(nothing_before_init, !init_done_i |-> !aw_ready_o && !w_ready_o && !ar_ready_o)
   `SLH_ASSERT(distinct_slots, aw_take && ar_take |-> aw_slot != ar_slot)
   `SLH_ASSERT(
-      queues_have_room,
-      (!(ar_take && !ar_fault) || read_queue_ready) && (!(wdata_done && !wdata_done_fault) || write_queue_ready))
-  `SLH_ASSERT(data_done_from_data_state, wdata_done |-> state_q[wdata_done_slot] == SlotData)
-  `SLH_ASSERT(offer_held, adm_valid_o && !adm_pop_i |=> adm_valid_o && $stable(adm_req_o))
-  `SLH_ASSERT(pop_only_offered, adm_pop_i |-> adm_valid_o)
-  `SLH_ASSERT(offer_state, adm_valid_o |-> state_q[offer_slot_q] == SlotOffered)
-  `SLH_ASSERT(one_piece_per_line, !line_clash)
-  `SLH_ASSERT(queued_in_queues, 32'(read_queue_count) + 32'(write_queue_count) == 32'(queued_slots))
-  `SLH_ASSERT(rsp_for_admitted,
-              port_rsp_valid_i |-> (rsp_tag_pad == '0) && (state_q[rsp_slot] == SlotAdmitted))
+      write_done_for_busy_write,
+      write_done |-> (state_q[write_done_slot] == SlotBusy) && slot_q[write_done_slot].write && (slot_q[write_done_slot].pending != '0))
   `SLH_ASSERT(
-      dat_for_admitted_read,
-      port_dat_valid_i |-> (dat_tag_pad == '0) && (state_q[dat_slot] == SlotAdmitted) && !slot_q[dat_slot].write)
-  `SLH_ASSERT(one_answer_per_cycle, !(port_rsp_valid_i && dat_last && (rsp_slot == dat_slot)))
+      write_take_for_busy_write,
+      take_write |-> (state_q[write_slot] == SlotBusy) && slot_q[write_slot].write && !slot_q[write_slot].last_taken)
+  `SLH_ASSERT(fault_done_for_refused_write,
+              fault_done |-> (state_q[fault_slot] == SlotBusy) && slot_q[fault_slot].fault)
+  `SLH_ASSERT(read_take_for_busy_read,
+              take_read |-> (state_q[read_slot] == SlotBusy) && !slot_q[read_slot].write)
   `SLH_ASSERT(
-      read_has_buffer,
-      read_start |-> slot_q[read_pick].has_read_buffer || (slot_q[read_pick].resp != AxiRespOkay))
+      start_for_busy_read,
+      read_start |-> read_grant[read_pick] && (state_q[read_pick] == SlotBusy) && !slot_q[read_pick].write)
+  `SLH_ASSERT(pending_in_range, !pending_overflow)
   `SLH_ASSERT(wait_only_on_busy, !wait_on_free)
   `SLH_ASSERT_KNOWN(aw_valid_known, aw_valid_i)
   `SLH_ASSERT_KNOWN(ar_valid_known, ar_valid_i)
   `SLH_ASSERT_KNOWN(b_ready_known, b_ready_i)
-  `SLH_ASSERT_KNOWN(pop_known, adm_pop_i)
-  `SLH_ASSERT_KNOWN(rsp_valid_known, port_rsp_valid_i)
-  `SLH_ASSERT_KNOWN(dat_valid_known, port_dat_valid_i)
   `SLH_COVER(all_slots_busy, free_mask == '0)
-  `SLH_COVER(line_held_back, read_queue_valid && read_line_busy)
   `SLH_COVER(same_id_waits, done_waiting)
+  `SLH_COVER(refused_read, ar_take && ar_fault)
+  `SLH_COVER(refused_write, aw_take && aw_fault)
+  `SLH_COVER(pieces_of_one_write_in_flight, write_done && (slot_q[write_done_slot].pending > 1))
 
 endmodule
