@@ -1072,8 +1072,9 @@ Outstanding bursts
 A port holds up to 16 bursts, reads and writes together. A burst is
 outstanding from its AW or AR handshake to its B handshake or the handshake
 of its last R beat, whatever the number of its pieces. While 16 are
-outstanding the port holds ``io_aw_ready_o`` and ``io_ar_ready_o`` low. A
-burst that ends frees its place for an AW or AR in the next cycle.
+outstanding the port holds ``io_aw_ready_o`` and ``io_ar_ready_o`` low. The
+place of a burst that ends can be taken from the cycle after its B or last
+R handshake, never in the same cycle.
 
 Write data
 ~~~~~~~~~~
@@ -1167,12 +1168,19 @@ Responses and errors
 
 Every piece gets its own response from the tracker, and a burst completes
 every beat whatever its pieces get. Each R beat carries the response of its
-own piece, with zero data when that is an error. A write burst gets one B
-after the responses of all its pieces. Its response is DECERR if any piece
-got DECERR, else SLVERR if any piece got SLVERR, else OKAY. A piece with an
-error changes nothing, and the other pieces of the burst still take effect.
-For example, a 256-beat INCR write whose last 20 lines lie in no region
-writes its first 44 lines and is answered DECERR.
+own piece. Every error beat carries zero data, whatever the cause. A write
+burst gets one B after the responses of all its pieces. Its response is
+DECERR if any piece got DECERR, else SLVERR if any piece got SLVERR, else
+OKAY. A piece with an error changes nothing, and the other pieces of the
+burst still take effect. For example, a 20-line INCR read whose seventh
+line gets a DRAM read error returns SLVERR on the beats of that line only.
+
+Regions have 4 KiB granules and a legal burst stays in one 4 KiB page, so
+every piece of a burst meets the same region unless software changes the
+region table while the burst is in flight. Each piece takes the region as
+it is at its own admission. A write burst whose region is disabled part way
+therefore changes the lines of the pieces admitted before, and it is
+answered DECERR even if an earlier piece got SLVERR from DRAM.
 
 .. list-table:: Error responses
    :header-rows: 1
