@@ -234,6 +234,7 @@ module slh_io_port
       .push_i       (ar_take && !ar_fault),
       .push_slot_i  (ar_slot),
       .head_slot_o  (split_head),
+      .head_id_i    (slot_q[split_head].id),
       .head_page_i  (slot_q[split_head].page),
       .head_burst_i (slot_q[split_head].burst),
       .head_snoop_i (slot_q[split_head].snoop),
