@@ -42,12 +42,35 @@ Ports
 
 A request first lands in its port. The cluster port decodes the six cluster
 channels, hands out request and write-back credits for the buffer space it
-really has, and keeps write-back lines in its two line buffers. The AXI port
-collects a burst and its write beats into a line with byte strobes. Either
+really has, and keeps write-back lines in its two line buffers. Either
 way, the port offers its oldest request to the scheduler only once the
 request is complete, meaning its write data is buffered and room for its
 response is reserved. From then on the home never has to wait for the
 requester.
+
+The AXI port holds up to 16 bursts and cuts each one into line pieces,
+where a piece is the run of beats that falls into one line. Each piece is
+its own tracker transaction, so a 256-beat INCR of 16-byte beats becomes 64
+transactions that flow through admission one after another while the port
+keeps accepting and answering bursts of other IDs. Reads are split ahead of
+time by ``slh_io_split``, which steps one line per cycle. It has two
+engines, and the second one takes a read of another ID, so a short read
+does not wait for all pieces of a long read ahead of it. Write pieces form
+as their beats arrive in ``slh_io_wdata``, which merges each beat into a
+line buffer with its strobes. ``slh_io_offer`` gives every piece on offer or
+in the tracker an entry of its piece table, whose number is the tag the
+tracker sees, and holds a piece back while another piece of the port has
+the same line in the tracker. ``slh_io_rdata`` keeps read lines until the R
+channel has sent them, one piece at a time, and only the oldest piece of a
+burst may go, because pieces can come back out of order.
+
+We size the buffers from the tracker partition. The piece table has one
+entry per tracker entry the port can hold plus one for the offer (5 in the
+hn build, 9 in the pool build). The four read buffers match the four entries
+an hn port can hold. A write buffer is free again once the tracker has read
+the line, which happens soon after admission, so four write buffers keep W
+moving while earlier pieces wait for their slots. None of them has to hold a
+whole burst.
 
 Admission
 ~~~~~~~~~
@@ -180,9 +203,11 @@ Units and files
      - ``slh_rst_sync``, ``slh_ram_sp``, ``slh_fifo``, ``slh_rr_arb``
      - Reset synchronizer, RAM wrapper and small primitives
    * - ``rtl/port``
-     - ``slh_cluster_port``, ``slh_io_port``
+     - ``slh_cluster_port``, ``slh_cluster_wb``, ``slh_io_pkg``,
+       ``slh_io_port``, ``slh_io_split``, ``slh_io_wdata``, ``slh_io_offer``,
+       ``slh_io_rdata``
      - Cluster port adapter with the write-back crossing check, and the AXI
-       IO port
+       IO port with its burst splitting and line buffers
    * - ``rtl/adm``
      - ``slh_adm_pkg``, ``slh_tdma``, ``slh_region``
      - Schedule tables, slot admission and reclamation, region lookup
