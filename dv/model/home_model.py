@@ -626,13 +626,11 @@ class HomeModel:
         return resp, outcome
 
     def io_read(self, port, address, length, cache=0b0011, user=0, dram_error=False):
-        """A read burst. This release takes single-line bursts only and answers
-        any other with SLVERR and no side effect."""
+        """A read of consecutive bytes, one line piece at a time. Bursts of
+        every type are in axi_burst.py."""
         snoopable = self.snoopable(cache, user)
         data = bytearray()
         responses, outcomes = [], []
-        if len(pieces(address, length)) > 1:
-            return bytes(length), [AxiResp.SLVERR], [Outcome(err=Err.NON_DATA)]
         for line, offset, size in pieces(address, length):
             resp, outcome = self.io_read_line(port, line, snoopable, dram_error)
             responses.append(resp)
@@ -645,8 +643,6 @@ class HomeModel:
         snoopable = self.snoopable(cache, user)
         responses, outcomes = [], []
         position = 0
-        if len(pieces(address, len(data))) > 1:
-            return [AxiResp.SLVERR], [Outcome(err=Err.NON_DATA)]
         for line, offset, size in pieces(address, len(data)):
             line_data = bytearray(LINE_BYTES)
             line_data[offset:offset + size] = data[position:position + size]

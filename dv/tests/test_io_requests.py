@@ -72,12 +72,13 @@ async def test_io_noncoherent(dut):
     await io_write_step(env, 0, address_of(plain) + 1, pattern(5, 9), snoop=False)
     await io_read_step(env, 3, address_of(plain), LINE_BYTES)
 
-    # A burst that crosses a line boundary is refused whole
+    # A burst that crosses a line boundary becomes one piece per line
     other = shared_line(41)
-    result = await env.ports[0].write(address_of(other) + 48, pattern(6, 32), check=False)
-    expect_equal(env, "crossing write response", int(result.resp), int(AxiResp.SLVERR))
-    result = await env.ports[0].read(address_of(other) + 48, 32, check=False)
-    expect_equal(env, "crossing read response", int(result.resp), int(AxiResp.SLVERR))
+    data = pattern(6, 32)
+    await io_write_step(env, 0, address_of(other) + 48, data)
+    env.io_write_done("io0", address_of(other) + 48, data[:16])
+    env.io_write_done("io0", address_of(other + 1), data[16:])
+    await io_read_step(env, 0, address_of(other) + 48, 32)
     await io_read_step(env, 1, address_of(other), LINE_BYTES)
     await io_read_step(env, 1, address_of(other + 1), LINE_BYTES)
 
