@@ -25,9 +25,11 @@ TESTS = {
     "rtl/common/slh_ram_sp.sv": "memory_random",
     "rtl/port/slh_cluster_wb.sv": "test_latency_random",
     "rtl/port/slh_cluster_port.sv": "test_cluster_requests",
-    "rtl/port/slh_io_wdata.sv": "test_io_requests",
-    "rtl/port/slh_io_rdata.sv": "test_io_requests",
-    "rtl/port/slh_io_port.sv": "test_io_requests",
+    "rtl/port/slh_io_wdata.sv": "test_axi_bursts",
+    "rtl/port/slh_io_rdata.sv": "test_axi_bursts",
+    "rtl/port/slh_io_split.sv": "test_axi_bursts",
+    "rtl/port/slh_io_offer.sv": "test_axi_bursts",
+    "rtl/port/slh_io_port.sv": "test_axi_bursts",
     "rtl/adm/slh_tdma.sv": "test_reclamation",
     "rtl/adm/slh_region.sv": "test_regions",
     "rtl/regs/slh_regs.sv": "test_regions",
@@ -338,9 +340,11 @@ def mutate(path, code):
     return kind, f"{lhs}{op} '0;"
 
 
-def pool():
+def pool(files=None):
     candidates = {"control": [], "data": []}
     for path in shipped_files():
+        if files and path not in files:
+            continue
         for number, text, code in logic_lines(path):
             result = mutate(path, code)
             if result is None:
@@ -393,9 +397,11 @@ def main():
     parser.add_argument("--add", action="store_true",
                         help="append a later draw to the table, leaving its rows alone")
     parser.add_argument("--list", action="store_true", help="print the pools and stop")
+    parser.add_argument("--files", nargs="+", metavar="PATH",
+                        help="draw only from these files, for rows on new logic")
     options = parser.parse_args()
 
-    candidates = pool()
+    candidates = pool(options.files)
     if options.list:
         for kind, rows in candidates.items():
             for path, number, old, new in rows:
