@@ -139,16 +139,20 @@ class Env:
         await ClockCycles(self.clock, reset_cycles)
         await self.release_reset()
 
-    async def release_reset(self):
+    async def release_reset(self, before_edge=None):
+        """Release at a falling edge. before_edge() runs in the same half
+        cycle, so that the masters can start in the first cycle."""
         await FallingEdge(self.clock)
         self.dut.rst_ni.value = 1
         self.dut.tb_state_check.value = int(self.check_states)
+        if before_edge is not None:
+            before_edge()
         await RisingEdge(self.clock)
         self.reset_cycle = self.cycle
         for agent in self.clusters:
             agent.grant_from = self.reset_cycle + self.grant_delay
 
-    async def reset(self, cycles=6, at_falling=True):
+    async def reset(self, cycles=6, at_falling=True, before_edge=None):
         """Assert reset for a few cycles. Every agent is reset with the home."""
         self.reset_count += 1
         if at_falling:
@@ -159,7 +163,7 @@ class Env:
         self.dut.tb_state_check.value = 0
         await ClockCycles(self.clock, cycles)
         self.after_reset()
-        await self.release_reset()
+        await self.release_reset(before_edge)
 
     def after_reset(self):
         """Memory keeps what DRAM completed. Everything else starts over."""
