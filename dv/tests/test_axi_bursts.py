@@ -10,7 +10,7 @@ from lib.steps import NONSHARED_BASE, NONSHARED_LIMIT, UNMAPPED_BASE, cluster_st
 from model.axi_burst import FIXED, INCR, WRAP, Burst, line_pieces
 from model.encodings import AxiResp, Req, State, address_of, line_of, merge, tagged_line
 
-WATCHDOG = 200_000
+WATCHDOG = 30_000
 PAGE_LINES = 64
 
 

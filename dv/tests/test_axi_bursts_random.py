@@ -48,7 +48,7 @@ async def test_axi_bursts_random(dut):
     while the AXI ports run bursts over them and over the other regions.
     Bursts on cluster lines are snoopable, so they snoop owners, take
     dirty data and invalidate copies piece by piece."""
-    env = await start(dut, seed=231, watchdog=120_000)
+    env = await start(dut, seed=231, watchdog=80_000)
     env.track_model = False
     cluster_lines = [shared_line(800 + 3 * index) for index in range(CLUSTER_LINES)]
     env.watch_lines(cluster_lines)

@@ -41,7 +41,7 @@ async def run_traffic(env, drivers, seed, cycles, workers):
 
 @cocotb.test()
 async def test_axi_pool_bursts(dut):
-    env = PoolEnv(dut, seed=212, watchdog=200_000, slc_kib=SLC_KIB, dram_stalls=True)
+    env = PoolEnv(dut, seed=212, watchdog=80_000, slc_kib=SLC_KIB, dram_stalls=True)
     await env.init(pool_regions())
     drivers = attach(env)
 
@@ -85,7 +85,7 @@ async def test_axi_pool_bursts(dut):
 async def test_axi_pool_reset_mid_burst(dut):
     """Resets while long bursts stream on all eight ports, each followed by
     a burst of several lines on every port from the first cycle after reset."""
-    env = PoolEnv(dut, seed=214, watchdog=100_000, slc_kib=SLC_KIB, dram_stalls=True)
+    env = PoolEnv(dut, seed=214, watchdog=20_000, slc_kib=SLC_KIB, dram_stalls=True)
     await env.init(pool_regions())
     drivers = attach(env)
 
