@@ -481,8 +481,9 @@ module tb_hn
     `TB_CHECK(b_stable, io_b_valid[p] && !io_b_ready[p] |=> io_b_valid[p] && $stable(io_b[p]))
     `TB_CHECK(r_stable, io_r_valid[p] && !io_r_ready[p] |=> io_r_valid[p] && $stable(io_r[p]))
     `TB_CHECK(outstanding_limit, outstanding + started <= MaxOutstanding + ended)
-    `TB_CHECK(full_port_holds_aw, outstanding == MaxOutstanding && ended == 0 |-> !io_aw_ready[p])
-    `TB_CHECK(full_port_holds_ar, outstanding == MaxOutstanding && ended == 0 |-> !io_ar_ready[p])
+    // A place that ends is free from the next cycle, never in the same one
+    `TB_CHECK(full_port_holds_aw, outstanding == MaxOutstanding |-> !io_aw_ready[p])
+    `TB_CHECK(full_port_holds_ar, outstanding == MaxOutstanding |-> !io_ar_ready[p])
   end
 
   // Read data beats of one line come in order and carry one tag and state

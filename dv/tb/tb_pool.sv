@@ -373,13 +373,13 @@ module tb_pool
     `TB_POOL_CHECK(b_no_ex_okay, io_b_valid[p] |-> io_b[p].resp != AxiRespExOkay)
     `TB_POOL_CHECK(r_no_ex_okay, io_r_valid[p] |-> io_r[p].resp != AxiRespExOkay)
 
-    // A full port that raises a ready with no transaction ending is
-    // counted, not stopped on, so that the rest of the test still runs
+    // A full port that raises a ready, also in the cycle in which a burst
+    // ends, is counted, not stopped on, so that the rest of the test still runs
     always_ff @(posedge clk_i) begin
-      if (rst_ni && outstanding == MaxOutstanding && ended == 0 && io_aw_ready[p]) begin
+      if (rst_ni && outstanding == MaxOutstanding && io_aw_ready[p]) begin
         tb_deviate("full_port_holds_aw", p, ended, started);
       end
-      if (rst_ni && outstanding == MaxOutstanding && ended == 0 && io_ar_ready[p]) begin
+      if (rst_ni && outstanding == MaxOutstanding && io_ar_ready[p]) begin
         tb_deviate("full_port_holds_ar", p, ended, started);
       end
     end
