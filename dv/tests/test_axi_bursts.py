@@ -5,13 +5,15 @@ from cocotb.triggers import RisingEdge
 
 from lib.axi_bursts import attach, check_read_with_model, check_write_with_model, commit_write, fill_beats, \
     model_read, model_write, read_step, reset_mid_bursts, write_step
+from lib.cluster_agent import SnoopPlan
 from lib.steps import NONSHARED_BASE, NONSHARED_LIMIT, UNMAPPED_BASE, cluster_step, expect_equal, final_image, \
     shared_line, standard_regions, start
-from model.axi_burst import FIXED, INCR, WRAP, Burst, line_pieces
+from model.axi_burst import FIXED, INCR, WRAP, Burst, chunk, line_pieces
 from model.encodings import AxiResp, Req, State, address_of, line_of, merge, tagged_line
 
 WATCHDOG = 30_000
 PAGE_LINES = 64
+LATE_ANSWER = 64
 
 
 def page_line(page, index=0):
@@ -186,6 +188,19 @@ async def test_axi_wrap_and_fixed(dut):
         await read_step(env, drivers[(index + 2) % 4], Burst(burst.address, 16, size, FIXED), snoop=False)
     await cluster_step(env, 2, Req.READ_UNIQUE, line, store=tagged_line(2, 1, line))
     await read_step(env, drivers[3], Burst(address_of(line) + 0x20, 5, 4, FIXED))
+
+    # A piece with no strobe set changes no byte, also over a dirty copy
+    first = base + 13
+    await cluster_step(env, 3, Req.READ_UNIQUE, first + 1, store=tagged_line(3, 1, first + 1))
+    burst = Burst(address_of(first), 12, 4, INCR)
+    strobes = [0xFFFF] * 4 + [0] * 4 + [0x00F0, 0, 0xF000, 0x0001]
+    await write_step(env, drivers[2], burst, fill_beats(burst, 40, strobes))
+    expect_equal(env, "dirty copy under a piece without strobes", env.clusters[3].state(first + 1), State.I)
+    await read_step(env, drivers[0], burst)
+    for snoop in (True, False):
+        single = Burst(address_of(first + 2) + 0x10, 1, 4, INCR)
+        await write_step(env, drivers[1], single, fill_beats(single, 41, [0]), snoop=snoop)
+        await read_step(env, drivers[2], Burst(address_of(first + 2), 4, 4, INCR), snoop=snoop)
     await final_image(env)
 
 
@@ -427,4 +442,52 @@ async def test_axi_region_change_mid_burst(dut):
         env.fail(f"the region change did not fall inside the write ({written} pieces before it)")
     for line, _, _ in pieces:
         await read_step(env, drivers[3], Burst(address_of(line), 4, 4, INCR), snoop=False)
+    await final_image(env)
+
+
+@cocotb.test()
+async def test_axi_snoop_timeout_in_burst(dut):
+    """An owner that misses the snoop contract on one line of a snoopable
+    read fails that piece alone. The burst still completes every beat, and
+    the late owner keeps its dirty line."""
+    env = await start(dut, seed=247, watchdog=WATCHDOG)
+    drivers = attach(env)
+    base = page_line(44)
+    late_line = base + 2
+    env.watch_lines(range(base, base + 5))
+    value = tagged_line(1, 1, late_line)
+    await cluster_step(env, 1, Req.READ_UNIQUE, late_line, store=value)
+    await cluster_step(env, 2, Req.READ_UNIQUE, base + 3, store=tagged_line(2, 1, base + 3))
+
+    stalled = []
+
+    def hook(agent, snoop):
+        if snoop.line != late_line or stalled:
+            return None
+        stalled.append(snoop)
+        return SnoopPlan(delay=LATE_ANSWER, late=True, hold_state=True)
+
+    env.clusters[1].snoop_hooks = [hook]
+    burst = Burst(address_of(base) + 0x20, 18, 4, INCR)
+    record = await drivers[0].read(burst, ident=1, cache=0b0011, user=1)
+    expected = []
+    addresses = burst.beat_addresses()
+    for line, first, count in burst.pieces():
+        if line == late_line:
+            expected += [(bytes(16), int(AxiResp.SLVERR))] * count
+            continue
+        resp, outcome = env.model.io_read_line(0, line, True)
+        expected += [(chunk(outcome.data, addresses[index]), int(resp)) for index in range(first, first + count)]
+    for index, (seen, want) in enumerate(zip(record.beats, expected)):
+        if seen != want:
+            env.fail(f"{record}: beat {index} carried {seen[0].hex()} with {seen[1]}, expected "
+                     f"{want[0].hex()} with {want[1]}")
+
+    # Once the late answer is in, the owner has moved to SD and still supplies the line
+    await env.wait_until(lambda: stalled and stalled[0].response_cycle is not None, 200, "late answer")
+    env.clusters[1].snoop_hooks = []
+    await env.cycles(8)
+    expect_equal(env, "late owner after its SnpShared answer", env.clusters[1].state(late_line), State.SD)
+    env.model.set_copy(1, late_line, State.SD, value)
+    await read_step(env, drivers[1], burst)
     await final_image(env)
