@@ -53,9 +53,10 @@ where a piece is the run of beats that falls into one line. Each piece is
 its own tracker transaction, so a 256-beat INCR of 16-byte beats becomes 64
 transactions that flow through admission one after another while the port
 keeps accepting and answering bursts of other IDs. Reads are split ahead of
-time by ``slh_io_split``, which steps one line per cycle. It has two
-engines, and the second one takes a read of another ID, so a short read
-does not wait for all pieces of a long read ahead of it. Write pieces form
+time by ``slh_io_split``, which steps one line per cycle. Pieces enter
+admission in arrival order, so a short read behind a long one waits for the
+long one's pieces to be admitted, but its data and response do not wait for
+the long one's R beats. Write pieces form
 as their beats arrive in ``slh_io_wdata``, which merges each beat into a
 line buffer with its strobes. ``slh_io_offer`` gives every piece on offer or
 in the tracker an entry of its piece table, whose number is the tag the

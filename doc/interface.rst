@@ -1114,16 +1114,12 @@ them reserved.
 Admission and order
 ~~~~~~~~~~~~~~~~~~~
 
-Write pieces enter admission in the order they become complete, which is AW
-order. Reads are split by two engines that take bursts in AR order. The
-second engine takes the next read only when its ID differs from the read in
-the first engine, and the two engines offer their pieces in turn. Reads of
-one ID are therefore admitted in AR order, while a short read of another ID
-is not held behind every piece of a long one. When reads and writes both
+Read pieces enter admission in AR order, burst after burst, and write pieces
+in the order they become complete, which is AW order. When both directions
 have a piece ready, the port alternates between them. A piece waits in the
 port while the port already has a piece of the same line in the tracker,
-from its offer to its response. The pieces behind it in its own stream wait
-as well, but the other streams go on.
+from its offer to its response. The pieces behind it in the same direction
+wait as well, but the other direction goes on.
 
 A transaction is snoopable when ``AxUSER[0]`` and ``AxCACHE[1]`` are both
 set and its region is shareable. In the pool build nothing is snoopable.
@@ -1469,9 +1465,8 @@ requests can meet on one address or resource.
      - The second piece is admitted after the first has its response, so
        its beats override the first piece's beats on the same bytes.
    * - One AXI port, two bursts in the same direction on one line
-     - Writes are executed in AW order, whatever their IDs, and reads of
-       one ID in AR order. Reads of different IDs are executed in either
-       order.
+     - Executed in AR order for reads and AW order for writes, whatever
+       their IDs.
    * - One AXI port, a read and a write to the same address in flight
      - Order free, as AXI has no order between its read and write channels.
    * - Two AXI ports, or an AXI port and a cluster, on one line

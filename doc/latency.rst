@@ -260,19 +260,18 @@ per piece. A burst of ``N`` pieces is bounded by chaining its pieces. The
 next piece is eligible at most 46 cycles (the retire allowance in
 `Measuring at the pins`_) after the last response beat of the one before,
 because that is when the port's reserved entry is free again. With the
-rest of the port idle, the last response beat of the burst comes at most
+other direction of the port idle, the last response beat of the burst comes
+at most
 
 .. code-block:: text
 
    T(N) = N * L(r) + (N - 1) * 46
 
-cycles after its first piece became eligible. The port takes turns between
-its write pieces and its two read engines. A write burst shares the turns
-with the reads, so one read piece can come between two of its pieces and
-its bound is ``T(2N - 1)``. A read burst shares them with the writes and
-with a read of another ID, so up to three pieces can come between two of
-its own and its bound is ``T(4N - 3)``. For a read, the R beats of the last
-piece follow at one per cycle when the master keeps ``io_r_ready_i`` high.
+cycles after its first piece became eligible. While the port also has
+pieces of the other direction to offer, it alternates, so up to ``N - 1``
+pieces of that direction can come between ours and the bound is
+``T(2N - 1)``. For a read, the R beats of the last piece follow at one per
+cycle when the master keeps ``io_r_ready_i`` high.
 
 For example, AXI port 0 in a private region has ``L`` = 157. A 256-beat
 INCR read of 16-byte beats is 64 pieces, so its last line reaches the port

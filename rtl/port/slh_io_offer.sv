@@ -60,7 +60,6 @@ module slh_io_offer
     output logic        [ReadBufferWidth-1:0] fill_buffer_o,
     output beat_index_t                       fill_beat_o,
     output beat_t                             fill_data_o,
-    output axi_resp_e                         fill_resp_o,
     output logic                              fill_last_o,
     output logic                              read_fail_o,
     output logic        [ReadBufferWidth-1:0] read_fail_buffer_o,
@@ -199,10 +198,10 @@ module slh_io_offer
   assign fill_buffer_o = dat_entry.read_buffer;
   assign fill_beat_o = port_dat_i.beat;
   assign fill_data_o = port_dat_i.data;
-  assign fill_resp_o = axi_resp_of(port_dat_i.err);
   assign fill_last_o = dat_last;
 
-  // A read that fails may end with a response and no data
+  // A read that fails ends with a response and no data. Data beats never
+  // carry an error.
   assign read_fail_o = port_rsp_valid_i && !rsp_entry.write;
   assign read_fail_buffer_o = rsp_entry.read_buffer;
   assign read_fail_resp_o = axi_resp_of(port_rsp_i.err);
@@ -267,6 +266,10 @@ module slh_io_offer
   `SLH_ASSERT(rsp_for_live, port_rsp_valid_i |-> (rsp_tag_pad == '0) && live_q[rsp_piece])
   `SLH_ASSERT(dat_for_live_read,
               port_dat_valid_i |-> (dat_tag_pad == '0) && live_q[dat_piece] && !dat_entry.write)
+  `SLH_ASSERT(dat_without_error, port_dat_valid_i |-> port_dat_i.err == ErrOkay)
+  `SLH_ASSERT(
+      read_offer_without_strobes,
+      adm_valid_o && ((adm_req_o.op == OpIoRead) || (adm_req_o.op == OpNsRead)) |-> adm_req_o.strb == '0)
   `SLH_ASSERT(one_answer_per_piece, !(port_rsp_valid_i && dat_last && (rsp_piece == dat_piece)))
   `SLH_ASSERT_KNOWN(pop_known, adm_pop_i)
   `SLH_ASSERT_KNOWN(rsp_valid_known, port_rsp_valid_i)

@@ -234,7 +234,6 @@ module slh_io_port
       .push_i       (ar_take && !ar_fault),
       .push_slot_i  (ar_slot),
       .head_slot_o  (split_head),
-      .head_id_i    (slot_q[split_head].id),
       .head_page_i  (slot_q[split_head].page),
       .head_burst_i (slot_q[split_head].burst),
       .head_snoop_i (slot_q[split_head].snoop),
@@ -252,7 +251,6 @@ module slh_io_port
   read_buffer_t fill_buffer;
   beat_index_t  fill_beat;
   beat_t        fill_data;
-  axi_resp_e    fill_resp;
   logic         fill_last;
   logic         read_fail;
   read_buffer_t read_fail_buffer;
@@ -295,7 +293,6 @@ module slh_io_port
       .fill_buffer_o          (fill_buffer),
       .fill_beat_o            (fill_beat),
       .fill_data_o            (fill_data),
-      .fill_resp_o            (fill_resp),
       .fill_last_o            (fill_last),
       .read_fail_o            (read_fail),
       .read_fail_buffer_o     (read_fail_buffer),
@@ -351,7 +348,6 @@ module slh_io_port
       .fill_buffer_i      (fill_buffer),
       .fill_beat_i        (fill_beat),
       .fill_data_i        (fill_data),
-      .fill_resp_i        (fill_resp),
       .fill_last_i        (fill_last),
       .fail_valid_i       (read_fail),
       .fail_buffer_i      (read_fail_buffer),

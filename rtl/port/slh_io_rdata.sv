@@ -27,7 +27,6 @@ module slh_io_rdata
     input logic        [BufferWidth-1:0] fill_buffer_i,
     input beat_index_t                   fill_beat_i,
     input beat_t                         fill_data_i,
-    input axi_resp_e                     fill_resp_i,
     input logic                          fill_last_i,
     input logic                          fail_valid_i,
     input logic        [BufferWidth-1:0] fail_buffer_i,
@@ -201,9 +200,6 @@ module slh_io_rdata
     end else begin
       if (free_sent) begin
         busy_q[buffer_q] <= 1'b0;
-      end
-      if (fill_valid_i) begin
-        resp_q[fill_buffer_i] <= worse_resp(resp_q[fill_buffer_i], fill_resp_i);
       end
       if (fill_last_i) begin
         full_q[fill_buffer_i] <= 1'b1;
