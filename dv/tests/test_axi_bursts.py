@@ -24,7 +24,8 @@ def page_line(page, index=0):
 @cocotb.test()
 async def test_axi_long_incr(dut):
     """A 256-beat INCR over a whole page, written over lines that clusters
-    hold, read back, and the narrow 256-beat case of five pieces."""
+    hold, read back, the narrow 256-beat case of five pieces and an
+    exclusive pair."""
     env = await start(dut, seed=241, watchdog=WATCHDOG)
     drivers = attach(env)
     base = page_line(16)
@@ -52,6 +53,11 @@ async def test_axi_long_incr(dut):
     await write_step(env, drivers[2], narrow, fill_beats(narrow, 2))
     await read_step(env, drivers[3], narrow)
     await read_step(env, drivers[0], Burst(address_of(page_line(17, 0)) + 0x13, 200, 2, INCR))
+
+    # An exclusive pair is done as plain accesses and answered OKAY
+    pair = Burst(address_of(page_line(18, 9)) + 0x8, 3, 3, INCR)
+    await read_step(env, drivers[3], pair, ident=4, lock=1)
+    await write_step(env, drivers[3], pair, fill_beats(pair, 4), ident=4, lock=1, prot=0b111, qos=15)
 
     # Unaligned 16-byte INCR that ends inside a line, partial at both ends
     odd = Burst(address_of(page_line(18, 5)) + 0x27, 37, 4, INCR)

@@ -179,7 +179,7 @@ class BurstPort:
 
     # Raw bursts
 
-    async def start_read(self, burst, ident=0, cache=0b0011, user=0):
+    async def start_read(self, burst, ident=0, cache=0b0011, user=0, lock=0, prot=PROT, qos=0):
         side = self.read_if
         record = BurstRecord("read", burst, ident)
         ar = side.ar_channel._transaction_obj()
@@ -188,10 +188,10 @@ class BurstPort:
         ar.arlen = burst.beats - 1
         ar.arsize = burst.size
         ar.arburst = burst.kind
-        ar.arlock = 0
+        ar.arlock = lock
         ar.arcache = cache
-        ar.arprot = PROT
-        ar.arqos = 0
+        ar.arprot = prot
+        ar.arqos = qos
         ar.arregion = 0
         ar.aruser = user
         generation = self.generation
@@ -209,7 +209,7 @@ class BurstPort:
             await self.put(side.ar_channel, ar, generation)
         return record
 
-    async def start_write(self, burst, beats, ident=0, cache=0b0011, user=0):
+    async def start_write(self, burst, beats, ident=0, cache=0b0011, user=0, lock=0, prot=PROT, qos=0):
         """beats is a list of (16 data bytes, 16-bit strobe). The AW is queued
         here, and the W beats follow in AW order from drain_w."""
         side = self.write_if
@@ -221,10 +221,10 @@ class BurstPort:
         aw.awlen = burst.beats - 1
         aw.awsize = burst.size
         aw.awburst = burst.kind
-        aw.awlock = 0
+        aw.awlock = lock
         aw.awcache = cache
-        aw.awprot = PROT
-        aw.awqos = 0
+        aw.awprot = prot
+        aw.awqos = qos
         aw.awregion = 0
         aw.awuser = user
         words = []
@@ -252,13 +252,13 @@ class BurstPort:
             await self.put(side.aw_channel, aw, generation)
         return record
 
-    async def read(self, burst, ident=0, cache=0b0011, user=0):
-        record = await self.start_read(burst, ident, cache, user)
+    async def read(self, burst, ident=0, cache=0b0011, user=0, **sideband):
+        record = await self.start_read(burst, ident, cache, user, **sideband)
         await record.done.wait()
         return record
 
-    async def write(self, burst, beats, ident=0, cache=0b0011, user=0):
-        record = await self.start_write(burst, beats, ident, cache, user)
+    async def write(self, burst, beats, ident=0, cache=0b0011, user=0, **sideband):
+        record = await self.start_write(burst, beats, ident, cache, user, **sideband)
         await record.done.wait()
         return record
 
@@ -356,10 +356,10 @@ def check_snoops(env, start, end, burst, outcomes):
             env.fail(f"snoops of line {line:#x}: expected {want}, seen {seen}")
 
 
-async def read_step(env, driver, burst, ident=0, snoop=True, dram_errors=()):
+async def read_step(env, driver, burst, ident=0, snoop=True, dram_errors=(), **sideband):
     """One read burst alone, checked beat by beat against the model."""
     start = env.cycle
-    record = await driver.read(burst, ident, *attributes(snoop))
+    record = await driver.read(burst, ident, *attributes(snoop), **sideband)
     if record.cut:
         env.fail(f"{driver.name} {record} was cut")
     expected = model_read(env, driver.port.index, burst, snoop, dram_errors)
@@ -375,11 +375,11 @@ def commit_write(env, observer, burst, beats, expected):
             env.scoreboard.write(observer, line, merge(env.scoreboard.current(line), data, strobe))
 
 
-async def write_step(env, driver, burst, beats, ident=0, snoop=True):
+async def write_step(env, driver, burst, beats, ident=0, snoop=True, **sideband):
     """One write burst alone, checked against the model and entered in the
     write order."""
     start = env.cycle
-    record = await driver.write(burst, beats, ident, *attributes(snoop))
+    record = await driver.write(burst, beats, ident, *attributes(snoop), **sideband)
     if record.cut:
         env.fail(f"{driver.name} {record} was cut")
     expected = model_write(env, driver.port.index, burst, beats, snoop)

@@ -27,7 +27,7 @@ class BurstTraffic:
     the clusters' dirty copies."""
 
     def __init__(self, env, driver, groups, seed, workers=4, write_share=0.5, ids=4, kinds=KINDS,
-                 cluster_lines=(), gap=(0, 0)):
+                 cluster_lines=()):
         self.env = env
         self.driver = driver
         self.index = driver.port.index
@@ -39,7 +39,6 @@ class BurstTraffic:
         self.ids = ids
         self.kinds = kinds
         self.cluster_lines = set(cluster_lines)
-        self.gap = gap
         self.done = 0
         self.shapes = Counter()
         self.responses = Counter()
@@ -75,9 +74,6 @@ class BurstTraffic:
                 return
             self.done += 1
             self.shapes[(BURST_NAMES[burst.kind], burst.size, bucket(burst.beats), len(burst.lines()) > 1)] += 1
-            low, high = self.gap
-            if high:
-                await ClockCycles(env.clock, self.rng.randint(low, high))
 
     def may_write(self, lines):
         """No IO write of these lines in flight anywhere, and no MakeUnique
@@ -91,6 +87,10 @@ class BurstTraffic:
                 if txn is not None and txn.opcode == Req.MAKE_UNIQUE:
                     return False
         return True
+
+    def sideband(self):
+        """AxLOCK, AxPROT and AxQOS, which the port ignores."""
+        return {"lock": int(self.rng.random() < 0.1), "prot": self.rng.randrange(8), "qos": self.rng.randrange(16)}
 
     def expected(self, line):
         return AxiResp(self.env.model.io_check(self.index, line)[0])
@@ -109,7 +109,7 @@ class BurstTraffic:
         ident = self.rng.randrange(self.ids)
         record = None
         try:
-            record = await self.driver.write(burst, beats, ident, cache, user)
+            record = await self.driver.write(burst, beats, ident, cache, user, **self.sideband())
         finally:
             if record is None or record.cut:
                 for line, _, _ in landing:
@@ -130,7 +130,7 @@ class BurstTraffic:
         since = {line: len(env.scoreboard.versions(line)) - 1 for line in burst.lines()}
         responses = {line: self.expected(line) for line in burst.lines()}
         ident = self.rng.randrange(self.ids)
-        record = await self.driver.read(burst, ident, cache, user)
+        record = await self.driver.read(burst, ident, cache, user, **self.sideband())
         if record.cut:
             return False
         check_beat_responses(env, record, [responses[line] for line in burst.beat_lines()])
