@@ -25,9 +25,11 @@ TESTS = {
     "rtl/common/slh_ram_sp.sv": "memory_random",
     "rtl/port/slh_cluster_wb.sv": "test_latency_random",
     "rtl/port/slh_cluster_port.sv": "test_cluster_requests",
-    "rtl/port/slh_io_wdata.sv": "test_io_requests",
-    "rtl/port/slh_io_rdata.sv": "test_io_requests",
-    "rtl/port/slh_io_port.sv": "test_io_requests",
+    "rtl/port/slh_io_wdata.sv": "test_axi_bursts",
+    "rtl/port/slh_io_rdata.sv": "test_axi_bursts",
+    "rtl/port/slh_io_split.sv": "test_axi_bursts",
+    "rtl/port/slh_io_offer.sv": "test_axi_bursts",
+    "rtl/port/slh_io_port.sv": "test_axi_bursts",
     "rtl/adm/slh_tdma.sv": "test_reclamation",
     "rtl/adm/slh_region.sv": "test_regions",
     "rtl/regs/slh_regs.sv": "test_regions",
@@ -341,9 +343,11 @@ def mutate(path, code):
     return kind, f"{lhs}{op} '0;"
 
 
-def pool():
+def pool(files=None):
     candidates = {"control": [], "data": []}
     for path in shipped_files():
+        if files and path not in files:
+            continue
         for number, text, code in logic_lines(path):
             result = mutate(path, code)
             if result is None:
@@ -397,9 +401,11 @@ def main():
                         help="append a later draw to the table, leaving its rows alone")
     parser.add_argument("--list", action="store_true", help="print the pools and stop")
     parser.add_argument("--under", help="draw only from the files under this folder, for a unit's share")
+    parser.add_argument("--files", nargs="+", metavar="PATH",
+                        help="draw only from these files, for rows on new logic")
     options = parser.parse_args()
 
-    candidates = pool()
+    candidates = pool(options.files)
     if options.under:
         folder = options.under.rstrip("/") + "/"
         candidates = {kind: [row for row in rows if row[0].startswith(folder)]
