@@ -1269,7 +1269,7 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
      - ``IRQ_STATUS``
      - W1C
      - [0] snoop timeout, [1] CompAck timeout, [2] DRAM write error, [3] DRAM
-       read error
+       read error, [4] bound violation
    * - 0x020
      - ``IRQ_ENABLE``
      - RW
@@ -1303,17 +1303,79 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
      - ``REGION_LIMIT_HI[r]``
      - RW
      - [7:0] limit address bits 39:32
-   * - 0x800 to 0x8FF
-     - Monitors
-     - reserved
-     - Per requester ``r`` at 0x800 + 0x10r: ``MAX_LATENCY``, ``BOUND``,
-       ``OVER_COUNT``. Event counters from 0x8A0. Read as zero in this
-       release.
-   * - 0xA00 to 0xAFF
-     - Logs
-     - reserved
-     - Snoop timeout, CompAck timeout, lost line and DRAM error logs. Read as
-       zero in this release.
+   * - 0x800 + 0x10r
+     - ``MAX_LATENCY[r]``, r = 0 to 8
+     - WC
+     - [15:0] largest measured latency of requester ``r`` in cycles, reset 0
+   * - 0x804 + 0x10r
+     - ``BOUND[r]``
+     - RW
+     - [15:0] latency bound of requester ``r`` in cycles, 0 disables the
+       check, reset 0
+   * - 0x808 + 0x10r
+     - ``OVER_COUNT[r]``
+     - WC
+     - [15:0] transactions of requester ``r`` over ``BOUND[r]``, saturates at
+       0xFFFF, reset 0
+   * - 0x8A0
+     - ``FILTER_HITS``
+     - WC
+     - [31:0] lookups that found their line in the snoop filter
+   * - 0x8A4
+     - ``SNOOPS_SENT``
+     - WC
+     - [31:0] snoops sent on the cluster snoop channels
+   * - 0x8A8
+     - ``BACK_INVALS``
+     - WC
+     - [31:0] back-invalidations started
+   * - 0x8AC
+     - ``RECLAIMED_SLOTS``
+     - WC
+     - [31:0] slots given to another requester because the owner was not
+       eligible
+   * - 0x8B0
+     - ``IDLE_SLOTS``
+     - WC
+     - [31:0] slots whose owner was not eligible at slot start
+   * - 0xA00
+     - ``SNOOP_LOG``
+     - RO, W1C
+     - [0] valid (write 1 to clear the log), [1] overflow, [7:4] late
+       clusters, [12:8] snoop identifier
+   * - 0xA04
+     - ``SNOOP_LOG_LINE_LO``
+     - RO
+     - [31:6] line address bits 31:6
+   * - 0xA08
+     - ``SNOOP_LOG_LINE_HI``
+     - RO
+     - [7:0] line address bits 39:32
+   * - 0xA10
+     - ``COMPACK_LOG``
+     - RO, W1C
+     - [0] valid (write 1 to clear the log), [1] overflow, [7:4] cluster,
+       [13:8] transaction tag
+   * - 0xA14, 0xA18
+     - ``COMPACK_LOG_LINE_LO``, ``_HI``
+     - RO
+     - As ``SNOOP_LOG_LINE_LO`` and ``_HI``
+   * - 0xA20
+     - ``DRAM_READ_LOG``
+     - RO, W1C
+     - [0] valid (write 1 to clear the log), [1] overflow, [5:4] RRESP
+   * - 0xA24, 0xA28
+     - ``DRAM_READ_LOG_LINE_LO``, ``_HI``
+     - RO
+     - As ``SNOOP_LOG_LINE_LO`` and ``_HI``
+   * - 0xA30
+     - ``DRAM_WRITE_LOG``
+     - RO, W1C
+     - [0] valid (write 1 to clear the log), [1] overflow, [5:4] BRESP
+   * - 0xA34, 0xA38
+     - ``DRAM_WRITE_LOG_LINE_LO``, ``_HI``
+     - RO
+     - As ``SNOOP_LOG_LINE_LO`` and ``_HI``
    * - 0xC00 to 0xCFF
      - Maintenance
      - reserved
@@ -1321,6 +1383,116 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
 
 ``IRQ_STATUS`` bits are set by their events whatever ``IRQ_ENABLE`` holds,
 and an event in the same cycle as a clearing write wins.
+
+WC means that a write clears the whole register to zero, whatever its data
+and strobes. Offsets in the monitor window (0x800 to 0x8FF) and the log
+window (0xA00 to 0xAFF) that the table does not list give PSLVERR, as do
+0x80C + 0x10r. In the pool build ``FILTER_HITS``, ``SNOOPS_SENT``,
+``BACK_INVALS`` and ``SNOOP_LOG`` stay zero, because there is no filter or
+snoop engine.
+
+Measured latency
+~~~~~~~~~~~~~~~~
+
+The monitors measure every admitted transaction, error responses included,
+and every piece of an AXI burst on its own. The measured latency is
+``d - e`` cycles. Cycle ``e`` is the first cycle in which the transaction
+was eligible for the slot it was admitted in, so for a reclaimed slot it is
+the first cycle it was eligible for a reclaimed slot. Cycle ``d`` is the
+cycle in which the home hands its last response beat to the requester's
+port. For a maintenance line operation it is the cycle the home reports the
+operation done to the engine.
+
+At the cluster pins both ends can be seen.
+
+* The last ``home_dat`` beat or the ``home_rsp`` of the transaction is on
+  the pins in cycle ``d + 1``.
+* A request that is on the pins in cycle ``t``, while its port holds no
+  older request, the cluster has granted the response and data credits it
+  needs, and one of the cluster's reserved tracker entries is free, is
+  eligible in cycle ``e = t + 3``. A WriteBackFull or WriteCleanFull whose
+  last data beat comes later, in cycle ``t_d``, is eligible in cycle
+  ``t_d + 3`` under the same conditions.
+
+For example, a ReadShared on the pins in cycle 100 of an idle home, whose
+last data beat is on the pins in cycle 180, is measured as 180 - 1 - 103 =
+76 cycles. Under other conditions ``e`` is later than ``t + 3``, so ``d - 1 -
+(t + 3)`` is an upper limit of the measured latency. For an AXI piece the
+port takes at least one cycle from the AR handshake, or from the last W beat
+of the piece, to eligibility, and at least one cycle from ``d`` to the last
+R beat or the B of the piece on the pins. Latencies are counted modulo
+65536.
+
+Monitors
+~~~~~~~~
+
+When a transaction of requester ``r`` completes with a measured latency
+``L``, ``MAX_LATENCY[r]`` becomes ``L`` if ``L`` is larger. If ``BOUND[r]``
+is not zero and ``L > BOUND[r]``, ``OVER_COUNT[r]`` counts one and
+``IRQ_STATUS[4]`` is set. The event counters count as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Counter
+     - Counts one for
+   * - ``FILTER_HITS``
+     - every lookup of a transaction that reads the filter (a shareable
+       region and a cluster request or a snoopable AXI access) and finds a
+       valid entry for its line, whatever the presence bits
+   * - ``SNOOPS_SENT``
+     - every snoop on a ``home_snp`` channel, so a snoop multicast to three
+       clusters counts three, back-invalidations included
+   * - ``BACK_INVALS``
+     - every back-invalidation, whatever the number of clusters it snoops
+   * - ``RECLAIMED_SLOTS``
+     - every slot in which a requester other than an eligible owner was
+       admitted
+   * - ``IDLE_SLOTS``
+     - every slot whose owner was not eligible at slot start, whether it was
+       reclaimed or stayed empty
+
+Counters saturate at their largest value and stay there until they are
+cleared. A read returns the value the register held at the start of the
+access cycle, so an event counted in that cycle shows only in later reads.
+A write clears the register as if it had been zero at the start of the
+cycle, so an event counted in the same cycle leaves the counter at one, and
+a transaction that completes in that cycle leaves its latency in
+``MAX_LATENCY[r]``. Writing ``BOUND[r]`` takes effect for transactions that
+complete in the next cycle or later.
+
+Logs
+~~~~
+
+Each log keeps the first event after it was cleared. While ``valid`` is 1 a
+new event does not change the log and sets ``overflow``. Writing 1 to bit 0
+of the log's first register clears ``valid`` and ``overflow``. An event in
+the same cycle as that write is logged, with ``overflow`` at 0. The line
+registers keep their values until the next event is logged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Log
+     - Event
+   * - ``SNOOP_LOG``
+     - A snoop round finishes with at least one cluster late, the same
+       event that sets ``IRQ_STATUS[0]``. ``late clusters`` has a bit per
+       late cluster. A round that finishes at once because its (cluster,
+       identifier) pair is quarantined is logged the same way. Identifier
+       bit 0 = 1 marks a back-invalidation, whose line is then lost.
+   * - ``COMPACK_LOG``
+     - A CompAck timeout, the event of ``IRQ_STATUS[1]``, with the cluster,
+       the transaction tag of the response and its line.
+   * - ``DRAM_READ_LOG``
+     - A DRAM read burst with SLVERR or DECERR on any beat, the event of
+       ``IRQ_STATUS[3]``. It counts once per burst, at its last beat, and
+       the log keeps the response of the first error beat.
+   * - ``DRAM_WRITE_LOG``
+     - A DRAM write answered with SLVERR or DECERR, the event of
+       ``IRQ_STATUS[2]``.
 
 Where requests meet
 -------------------

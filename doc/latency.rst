@@ -231,8 +231,9 @@ Programming the bound registers
 
 The monitors keep, for every requester, the largest latency seen
 (``MAX_LATENCY``), a bound (``BOUND``) and the number of transactions over
-it (``OVER_COUNT``), at 0x800 + 0x10r, 0x804 + 0x10r and 0x808 + 0x10r.
-They are reserved in this release and read as zero.
+it (``OVER_COUNT``). The register map and the exact definition of the
+measured latency are in the interface specification (Register map,
+Measured latency).
 
 Software computes ``BOUND[r]`` from the formula for every requester that
 owns slots.

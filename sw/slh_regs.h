@@ -67,7 +67,8 @@
 #define SLH_IRQ_COMPACK_TIMEOUT  0x00000002u
 #define SLH_IRQ_DRAM_WRITE_ERROR 0x00000004u
 #define SLH_IRQ_DRAM_READ_ERROR  0x00000008u
-#define SLH_IRQ_ALL              0x0000000Fu
+#define SLH_IRQ_BOUND_VIOLATION  0x00000010u
+#define SLH_IRQ_ALL              0x0000001Fu
 
 /* SHADOW_SLOT and ACTIVE_SLOT */
 #define SLH_SLOT_OWNER_MASK  0x0000000Fu
@@ -100,5 +101,67 @@
 #define SLH_REGION_ADDR_HI_MASK  0x000000FFu
 #define SLH_REGION_ADDR_HI_SHIFT 0
 #define SLH_REGION_GRANULE_BYTES 4096u
+
+/* Monitors. MAX_LATENCY, OVER_COUNT and the event counters clear on any
+ * write. BOUND of 0 disables the check. */
+#define SLH_MONITOR_STRIDE      0x10u
+#define SLH_MAX_LATENCY(r)      (0x800u + SLH_MONITOR_STRIDE * (unsigned)(r))
+#define SLH_BOUND(r)            (0x804u + SLH_MONITOR_STRIDE * (unsigned)(r))
+#define SLH_OVER_COUNT(r)       (0x808u + SLH_MONITOR_STRIDE * (unsigned)(r))
+#define SLH_FILTER_HITS         0x8A0u
+#define SLH_SNOOPS_SENT         0x8A4u
+#define SLH_BACK_INVALS         0x8A8u
+#define SLH_RECLAIMED_SLOTS     0x8ACu
+#define SLH_IDLE_SLOTS          0x8B0u
+
+#define SLH_MAX_LATENCY_CYCLES_MASK  0x0000FFFFu
+#define SLH_MAX_LATENCY_CYCLES_SHIFT 0
+#define SLH_BOUND_CYCLES_MASK        0x0000FFFFu
+#define SLH_BOUND_CYCLES_SHIFT       0
+#define SLH_OVER_COUNT_MASK          0x0000FFFFu
+#define SLH_OVER_COUNT_SHIFT         0
+#define SLH_EVENT_COUNT_MASK         0xFFFFFFFFu
+#define SLH_EVENT_COUNT_SHIFT        0
+
+/* Logs. Each keeps its first event until 1 is written to its valid bit. */
+#define SLH_SNOOP_LOG               0xA00u
+#define SLH_SNOOP_LOG_LINE_LO       0xA04u
+#define SLH_SNOOP_LOG_LINE_HI       0xA08u
+#define SLH_COMPACK_LOG             0xA10u
+#define SLH_COMPACK_LOG_LINE_LO     0xA14u
+#define SLH_COMPACK_LOG_LINE_HI     0xA18u
+#define SLH_DRAM_READ_LOG           0xA20u
+#define SLH_DRAM_READ_LOG_LINE_LO   0xA24u
+#define SLH_DRAM_READ_LOG_LINE_HI   0xA28u
+#define SLH_DRAM_WRITE_LOG          0xA30u
+#define SLH_DRAM_WRITE_LOG_LINE_LO  0xA34u
+#define SLH_DRAM_WRITE_LOG_LINE_HI  0xA38u
+
+#define SLH_LOG_VALID_MASK     0x00000001u
+#define SLH_LOG_VALID_SHIFT    0
+#define SLH_LOG_OVERFLOW_MASK  0x00000002u
+#define SLH_LOG_OVERFLOW_SHIFT 1
+
+#define SLH_SNOOP_LOG_CLUSTERS_MASK  0x000000F0u
+#define SLH_SNOOP_LOG_CLUSTERS_SHIFT 4
+#define SLH_SNOOP_LOG_ID_MASK        0x00001F00u
+#define SLH_SNOOP_LOG_ID_SHIFT       8
+#define SLH_SNOOP_ID_BACK_INVAL      0x1u
+
+#define SLH_COMPACK_LOG_CLUSTER_MASK  0x000000F0u
+#define SLH_COMPACK_LOG_CLUSTER_SHIFT 4
+#define SLH_COMPACK_LOG_TXN_ID_MASK   0x00003F00u
+#define SLH_COMPACK_LOG_TXN_ID_SHIFT  8
+
+#define SLH_DRAM_LOG_RESP_MASK   0x00000030u
+#define SLH_DRAM_LOG_RESP_SHIFT  4
+#define SLH_DRAM_RESP_SLVERR     2u
+#define SLH_DRAM_RESP_DECERR     3u
+
+/* Line registers of every log: LO holds address bits 31:6, HI bits 39:32 */
+#define SLH_LOG_LINE_LO_MASK  0xFFFFFFC0u
+#define SLH_LOG_LINE_LO_SHIFT 0
+#define SLH_LOG_LINE_HI_MASK  0x000000FFu
+#define SLH_LOG_LINE_HI_SHIFT 0
 
 #endif /* SLH_REGS_H */
