@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from lib.latency import LatencyChecker
 from lib.registers import ALL_REQUESTERS, CLUSTERS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
     final_image, shared_line, start
@@ -18,6 +19,8 @@ MAINTENANCE = 1 << 8
 TRAFFIC_CYCLES = 12_000
 SHARED_LINES = 24
 IO_LINES = 64
+# Every AXI port keeps its 16 transactions outstanding
+SATURATING_WORKERS = 16
 
 
 def regions():
@@ -57,7 +60,8 @@ def check_bounds(env, bound):
 async def test_latency_random(dut):
     env = await start(dut, regions=regions(), seed=41, watchdog=TRAFFIC_CYCLES + 40_000)
     env.track_model = False
-    clusters, ports = await run_latency(env, 41, TRAFFIC_CYCLES)
+    checker = LatencyChecker(env)
+    clusters, ports = await run_latency(env, 41, TRAFFIC_CYCLES, io_workers=SATURATING_WORKERS)
 
     rows = env.report_latency()
     worst = check_bounds(env, CLUSTER_BOUND)
@@ -69,5 +73,6 @@ async def test_latency_random(dut):
         env.fail(f"AXI ports did too little: {[traffic.done for traffic in ports]}")
     env.log.info(f"cluster requests {[traffic.requests for traffic in clusters]}, "
                  f"AXI bursts {[traffic.done for traffic in ports]}, rows {rows}")
+    checker.check(minimum=50)
 
     await final_image(env, sample=256, rng=random.Random(41))

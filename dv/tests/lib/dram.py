@@ -76,6 +76,9 @@ class DramModel:
         self.writes_done = 0
         self.write_log = []
         self.response_log = []
+        # Reads of these lines end exactly at the read limit
+        self.exact_lines = set()
+        self.exact_latencies = []
         self.reset_state()
 
     def reset_state(self):
@@ -169,6 +172,8 @@ class DramModel:
         latest = self.ar_since + self.read_limit - 4 - 4 * ahead
         earliest = cycle + 2
         start = self.rng.randint(earliest, max(earliest, latest))
+        if line in self.exact_lines:
+            start = self.ar_since + self.read_limit - 3
         resp = AxiResp.SLVERR if line in self.read_errors else AxiResp.OKAY
         self.reads.append(Read(ident, line, self.ar_since, cycle, start, self.line(line), resp,
                                stalled=-self.stall_cycles))
@@ -179,6 +184,8 @@ class DramModel:
         read.stalled += self.stall_cycles
         latency = cycle - read.valid_since - read.stalled
         self.max_read_latency = max(self.max_read_latency, latency)
+        if read.line in self.exact_lines:
+            self.exact_latencies.append((read.line, latency))
         if latency > self.read_limit:
             self.fail(f"read of {read.line:#x} took {latency} cycles: ARVALID from {read.valid_since}, "
                       f"accepted {read.accepted}, due {read.start}, last beat {cycle}, {read.stalled} "

@@ -22,6 +22,23 @@ ACTIVE_SLOT = 0x200
 REGION = 0x400
 REGION_STRIDE = 0x20
 MONITORS = 0x800
+MAX_LATENCY = 0x800
+BOUND = 0x804
+OVER_COUNT = 0x808
+MONITOR_STRIDE = 0x10
+FILTER_HITS = 0x8A0
+SNOOPS_SENT = 0x8A4
+BACK_INVALS = 0x8A8
+RECLAIMED_SLOTS = 0x8AC
+IDLE_SLOTS = 0x8B0
+SNOOP_LOG = 0xA00
+COMPACK_LOG = 0xA10
+DRAM_READ_LOG = 0xA20
+DRAM_WRITE_LOG = 0xA30
+LOG_LINE_LO = 0x4
+LOG_LINE_HI = 0x8
+LOG_VALID = 1 << 0
+LOG_OVERFLOW = 1 << 1
 
 ID_VALUE = 0x534C4801
 STATUS_INIT_DONE = 1 << 0
@@ -31,6 +48,7 @@ IRQ_SNOOP_TIMEOUT = 1 << 0
 IRQ_COMPACK_TIMEOUT = 1 << 1
 IRQ_DRAM_WRITE_ERROR = 1 << 2
 IRQ_DRAM_READ_ERROR = 1 << 3
+IRQ_BOUND_VIOLATION = 1 << 4
 
 ALL_REQUESTERS = 0x1FF
 CLUSTERS = 0x00F
@@ -104,6 +122,13 @@ class Registers:
             if self.env.cycle - start > limit:
                 self.env.fail("table swap still pending after a frame")
             await ClockCycles(self.env.clock, 8)
+
+    async def read_log(self, base):
+        """A log as (first register, line address)."""
+        first = await self.read(base)
+        low = await self.read(base + LOG_LINE_LO)
+        high = await self.read(base + LOG_LINE_HI)
+        return first, ((high & 0xFF) << 26) | (low >> 6)
 
     async def active_table(self):
         return [await self.read(ACTIVE_SLOT + 4 * slot) & 0xF for slot in range(32)]

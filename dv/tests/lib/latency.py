@@ -1,0 +1,355 @@
+"""Latency of every requester at the pins of the hn build, against its bound."""
+
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from model.encodings import (
+    FIRST_IO_REQUESTER, MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, NUM_REQUESTERS, NUM_SLOTS, SLOT_CYCLES,
+    line_of, reset_slot_owner,
+)
+
+from .registers import BOUND, MAX_LATENCY, OVER_COUNT
+
+# Terms of the bound in cycles (latency bound section, Terms)
+ADMISSION = 2
+SERVICE = 51
+HOLD = 61
+MAINTENANCE_HOLD = 40
+BACK_INVALIDATION = 37
+
+# Measuring at the pins (latency bound section): the port's decode time and
+# how long an entry may stay busy after its last response beat
+PORT_DECODE = 2
+RETIRE_ALLOWANCE = 46
+
+# Measured latency (interface specification): a request on the pins in cycle
+# t is eligible in t + 3 at the earliest, and the last response beat is on
+# the pins one cycle after the monitor's end
+CLUSTER_ELIGIBLE = 3
+AXI_ELIGIBLE = 1
+PIN_DELAY = 1
+
+ADMISSION_SLACK = 2
+COUNTER_LIMIT = 0xFFFF
+OTHER_REQUESTERS = (1 << (NUM_CLUSTERS + NUM_IO_PORTS)) - 1
+
+
+def reset_table():
+    return [reset_slot_owner(slot) for slot in range(NUM_SLOTS)]
+
+
+def slot_wait(table, requester):
+    """W(r): the longest gap between the starts of two owned slots, wrapping."""
+    owned = [slot for slot, owner in enumerate(table) if owner == requester]
+    if not owned:
+        return None
+    gaps = [(owned[(index + 1) % len(owned)] - slot) % NUM_SLOTS or NUM_SLOTS for index, slot in enumerate(owned)]
+    return SLOT_CYCLES * max(gaps)
+
+
+def region_terms(requester, region):
+    """P(r) * H + Hm + B for a line of one region. No other maintenance
+    operation can be ahead of one of the engine's own."""
+    others = bin(region.host_mask & OTHER_REQUESTERS & ~(1 << requester)).count("1")
+    terms = others * HOLD
+    if (region.host_mask >> MAINT_REQUESTER) & 1 and requester != MAINT_REQUESTER:
+        terms += MAINTENANCE_HOLD
+    if region.shareable:
+        terms += BACK_INVALIDATION
+    return terms
+
+
+def service(requester):
+    """S, or for the engine its own line operation."""
+    return MAINTENANCE_HOLD if requester == MAINT_REQUESTER else SERVICE
+
+
+def line_bound(requester, region, table):
+    """L(r) for a transaction on a line of region, or None when the
+    requester owns no slot."""
+    wait = slot_wait(table, requester)
+    if wait is None:
+        return None
+    terms = region_terms(requester, region) if region is not None else 0
+    return wait + ADMISSION + terms + service(requester)
+
+
+def register_bound(requester, regions, table):
+    """BOUND[r] as software programs it: the worst region the requester can reach."""
+    wait = slot_wait(table, requester)
+    if wait is None:
+        return None
+    reachable = [region for region in regions if region.enable and (region.host_mask >> requester) & 1]
+    terms = max((region_terms(requester, region) for region in reachable), default=0)
+    return wait + ADMISSION + terms + service(requester)
+
+
+@dataclass
+class Access:
+    """One AXI transaction seen at the pins."""
+    kind: str
+    ident: int
+    line: int
+    sequence: int
+    address_cycle: int
+    complete_cycle: int = None
+    end_cycle: int = None
+
+
+@dataclass
+class Measured:
+    """One transaction of one requester: the pin latency that is never
+    above the monitor's (start never before eligibility), the upper limit of
+    the monitor's value, and the bound of its line."""
+    requester: int
+    what: str
+    line: int
+    latency: int
+    upper: int
+    bound: int
+    end_cycle: int
+
+
+class AxiPins:
+    """AW, W, B, AR and R handshakes of one hn AXI port, sampled at the
+    falling edge in the cycle numbering of the cluster agents."""
+
+    NAMES = ("awvalid", "awready", "awid", "awaddr", "wvalid", "wready", "wlast", "bvalid", "bready", "bid",
+             "arvalid", "arready", "arid", "araddr", "rvalid", "rready", "rlast", "rid")
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        self.handles = {name: getattr(env.dut, f"io{port}_{name}") for name in self.NAMES}
+        self.accesses = []
+        self.reset_state()
+
+    def reset_state(self):
+        self.waiting_data = []
+        self.early_data = []
+        self.open = {"read": {}, "write": {}}
+
+    def value(self, name):
+        return int(self.handles[name].value)
+
+    def sample(self, cycle, sequence):
+        value = self.value
+        if value("awvalid") and value("awready"):
+            access = Access("write", value("awid"), line_of(value("awaddr")), sequence, cycle)
+            self.accesses.append(access)
+            self.open["write"].setdefault(access.ident, []).append(access)
+            if self.early_data:
+                access.complete_cycle = max(cycle, self.early_data.pop(0))
+            else:
+                self.waiting_data.append(access)
+        if value("wvalid") and value("wready") and value("wlast"):
+            if self.waiting_data:
+                self.waiting_data.pop(0).complete_cycle = cycle
+            else:
+                self.early_data.append(cycle)
+        if value("arvalid") and value("arready"):
+            access = Access("read", value("arid"), line_of(value("araddr")), sequence, cycle, cycle)
+            self.accesses.append(access)
+            self.open["read"].setdefault(access.ident, []).append(access)
+        if value("bvalid") and value("bready"):
+            self.finish("write", value("bid"), cycle)
+        if value("rvalid") and value("rready") and value("rlast"):
+            self.finish("read", value("rid"), cycle)
+
+    def finish(self, kind, ident, cycle):
+        queue = self.open[kind].get(ident)
+        if not queue:
+            self.env.fail(f"io{self.port}: {kind} response with ID {ident} and nothing outstanding on it")
+        queue.pop(0).end_cycle = cycle
+
+
+class ClusterPins:
+    """Requests of one cluster in the order they went out, and the request
+    credit pulses. A credit comes back when its request leaves the port's
+    admission queue, so after the four credits of initialization the k-th
+    pulse marks the admission of the k-th request. The cluster must not
+    have sent a request before this is made."""
+
+    INITIAL_CREDITS = 4
+
+    def __init__(self, env, cluster):
+        self.env = env
+        self.cluster = cluster
+        self.initial = self.INITIAL_CREDITS - env.clusters[cluster].request_credits
+        self.requests = []
+        self.pulses = []
+
+    def on_reset(self):
+        self.initial = self.INITIAL_CREDITS
+        self.requests = []
+        self.pulses = []
+
+    def admitted(self, index):
+        pulse = self.initial + index
+        return self.pulses[pulse] if pulse < len(self.pulses) else None
+
+
+class LatencyChecker:
+    """Measures every cluster and AXI transaction at the pins and checks it
+    against the bound of its line under the given schedule table."""
+
+    def __init__(self, env, table=None):
+        self.env = env
+        self.table = reset_table() if table is None else list(table)
+        self.ports = [AxiPins(env, port) for port in range(NUM_IO_PORTS)]
+        self.clusters = [ClusterPins(env, cluster) for cluster in range(NUM_CLUSTERS)]
+        env.request_listeners.append(self.request_sent)
+        self.sequence = 0
+        self.since = 0
+        self.running = True
+        cocotb.start_soon(self.loop())
+
+    def request_sent(self, cluster, txn):
+        self.clusters[cluster].requests.append(txn)
+
+    async def loop(self):
+        env = self.env
+        while self.running:
+            await FallingEdge(env.clock)
+            if not int(env.dut.rst_ni.value):
+                for port in self.ports:
+                    port.reset_state()
+                for cluster in self.clusters:
+                    cluster.on_reset()
+                continue
+            activity = int(env.dut.tb_cluster_activity.value)
+            for cluster in self.clusters:
+                if (activity >> (5 * cluster.cluster)) & 1:
+                    cluster.pulses.append(env.cycle)
+            for port in self.ports:
+                self.sequence += 1
+                port.sample(env.cycle, self.sequence)
+
+    def start(self):
+        """Measure only transactions that end from now on."""
+        self.since = self.env.cycle
+
+    def bound_of(self, requester, line):
+        _, region = self.env.model.region_for(line)
+        if region is None or not (region.host_mask >> requester) & 1:
+            return line_bound(requester, None, self.table)
+        return line_bound(requester, region, self.table)
+
+    def cluster_rows(self, since):
+        """The monitor counts from eligibility to one cycle before the last
+        response beat is on the pins. Eligibility is never before t + 3 for a
+        request on the pins in cycle t, or its last write data beat, which
+        gives the upper limit. For the pin latency we also wait for the
+        credits, for the older request to leave the port, and for one of the
+        two reserved entries, which an entry frees at most 46 cycles after
+        its last response beat."""
+        rows = []
+        for cluster in self.clusters:
+            ends = []
+            for index, txn in enumerate(cluster.requests):
+                if txn.end_cycle is None or txn.reset or txn.cancelled:
+                    continue
+                earliest = txn.issue_cycle + CLUSTER_ELIGIBLE
+                if txn.data_done_cycle is not None:
+                    earliest = max(earliest, txn.data_done_cycle + CLUSTER_ELIGIBLE)
+                start = earliest
+                if txn.reserve_cycle is not None:
+                    start = max(start, txn.reserve_cycle + CLUSTER_ELIGIBLE)
+                if index:
+                    older = cluster.admitted(index - 1)
+                    if older is None:
+                        continue
+                    start = max(start, older + 1)
+                if len(ends) >= 2:
+                    start = max(start, sorted(ends)[-2] + RETIRE_ALLOWANCE)
+                ends.append(txn.end_cycle)
+                end = txn.end_cycle - PIN_DELAY
+                if txn.end_cycle < since or start > end:
+                    continue
+                rows.append(Measured(cluster.cluster, f"{txn.opcode.name} of {txn.line:#x}", txn.line, end - start,
+                                     end - earliest, self.bound_of(cluster.cluster, txn.line), txn.end_cycle))
+        return rows
+
+    def axi_rows(self, since):
+        """Start at the latest of complete plus the port's decode, and 46
+        cycles after the last response of every earlier transaction of the
+        port (earlier in address order or complete earlier)."""
+        rows = []
+        for port in self.ports:
+            requester = FIRST_IO_REQUESTER + port.port
+            done = [access for access in port.accesses if access.end_cycle is not None
+                    and access.complete_cycle is not None]
+            latest_end = None
+            for access in sorted(done, key=lambda item: (item.complete_cycle, item.sequence)):
+                start = access.complete_cycle + PORT_DECODE
+                if latest_end is not None:
+                    start = max(start, latest_end + RETIRE_ALLOWANCE)
+                latest_end = access.end_cycle if latest_end is None else max(latest_end, access.end_cycle)
+                if access.end_cycle < since or start > access.end_cycle:
+                    continue
+                upper = access.end_cycle - PIN_DELAY - (access.complete_cycle + AXI_ELIGIBLE)
+                rows.append(Measured(requester, f"{access.kind} ID {access.ident} of {access.line:#x}", access.line,
+                                     access.end_cycle - start, upper, self.bound_of(requester, access.line),
+                                     access.end_cycle))
+        return rows
+
+    def rows(self, since=None):
+        since = self.since if since is None else since
+        return self.cluster_rows(since) + self.axi_rows(since)
+
+    def check(self, minimum=1):
+        """Fail on any transaction over its bound, or on a requester with
+        fewer than minimum transactions. Returns {requester: (count, worst,
+        bound)} and logs it."""
+        rows = self.rows()
+        summary = {}
+        for requester in range(NUM_CLUSTERS + NUM_IO_PORTS):
+            mine = [row for row in rows if row.requester == requester]
+            if len(mine) < minimum:
+                self.env.fail(f"requester {requester}: only {len(mine)} transactions measured")
+            worst = max(mine, key=lambda row: row.latency)
+            bounds = sorted({row.bound for row in mine if row.bound is not None})
+            summary[requester] = (len(mine), worst.latency, bounds)
+            self.env.log.info(f"latency requester {requester}: {len(mine):5} transactions, maximum {worst.latency} "
+                              f"cycles ({worst.what}), bound {'/'.join(map(str, bounds)) or 'none'}")
+        over = [row for row in rows if row.bound is not None and row.latency > row.bound]
+        if over:
+            row = max(over, key=lambda item: item.latency - item.bound)
+            self.env.fail(f"{len(over)} transactions over their bound, worst requester {row.requester} "
+                          f"{row.what} with {row.latency} cycles against {row.bound}, ending in cycle {row.end_cycle}")
+        return summary
+
+    async def program_bounds(self, regions, requesters=range(NUM_REQUESTERS)):
+        regs = self.env.regs
+        for requester in requesters:
+            bound = register_bound(requester, regions, self.table)
+            await regs.write(BOUND + 0x10 * requester, bound or 0)
+
+    async def check_monitors(self):
+        """Each MAX_LATENCY stays at or below the largest upper limit seen at
+        the pins and within the largest bound of the lines the requester used.
+        For a cluster it is also at least the largest pin latency, less two
+        cycles for the unseen delay from a credit pulse to eligibility.
+        OVER_COUNT stays zero, as BOUND holds the requester's largest bound.
+        Every transaction since reset counts, as the monitors see them all."""
+        regs = self.env.regs
+        rows = self.rows(since=0)
+        for requester in range(NUM_CLUSTERS + NUM_IO_PORTS):
+            mine = [row for row in rows if row.requester == requester]
+            if not mine:
+                continue
+            value = await regs.read(MAX_LATENCY + 0x10 * requester)
+            low = max(row.latency for row in mine) - ADMISSION_SLACK if requester < NUM_CLUSTERS else 0
+            high = max(row.upper for row in mine)
+            bound = max(row.bound for row in mine if row.bound is not None)
+            self.env.log.info(f"MAX_LATENCY[{requester}] = {value}, pins say {low} to {high}, bound {bound}")
+            if not low <= value <= high:
+                self.env.fail(f"MAX_LATENCY[{requester}] is {value}, the pins allow {low} to {high}")
+            if value > bound:
+                self.env.fail(f"MAX_LATENCY[{requester}] is {value}, over the bound of {bound}")
+            over = await regs.read(OVER_COUNT + 0x10 * requester)
+            if over:
+                self.env.fail(f"OVER_COUNT[{requester}] is {over} below a bound of "
+                              f"{await regs.read(BOUND + 0x10 * requester)}")
