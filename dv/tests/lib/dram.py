@@ -76,8 +76,10 @@ class DramModel:
         self.writes_done = 0
         self.write_log = []
         self.response_log = []
-        # Reads of these lines end exactly at the read limit
+        # Reads of these lines end exactly at the read limit, and with slowest
+        # set every other read ends as late as the reads ahead of it allow
         self.exact_lines = set()
+        self.slowest = False
         self.exact_latencies = []
         self.reset_state()
 
@@ -174,6 +176,8 @@ class DramModel:
         start = self.rng.randint(earliest, max(earliest, latest))
         if line in self.exact_lines:
             start = self.ar_since + self.read_limit - 3
+        elif self.slowest:
+            start = max(earliest, latest)
         resp = AxiResp.SLVERR if line in self.read_errors else AxiResp.OKAY
         self.reads.append(Read(ident, line, self.ar_since, cycle, start, self.line(line), resp,
                                stalled=-self.stall_cycles))
