@@ -101,8 +101,9 @@ class Access:
 @dataclass
 class Measured:
     """One transaction of one requester: the pin latency that is never
-    above the monitor's (start never before eligibility), the upper limit of
-    the monitor's value, and the bound of its line."""
+    above the monitor's (start never before eligibility, None where the pins
+    cannot place a start before the end), the upper limit of the monitor's
+    value, and the bound of its line."""
     requester: int
     what: str
     line: int
@@ -259,16 +260,15 @@ class LatencyChecker:
                     start = max(start, txn.reserve_cycle + CLUSTER_ELIGIBLE)
                 if index:
                     older = cluster.admitted(index - 1)
-                    if older is None:
-                        continue
-                    start = max(start, older + 1)
-                if len(ends) >= 2:
+                    start = max(start, older + 1) if older is not None else None
+                if len(ends) >= 2 and start is not None:
                     start = max(start, sorted(ends)[-2] + RETIRE_ALLOWANCE)
                 ends.append(txn.end_cycle)
                 end = txn.end_cycle - PIN_DELAY
-                if txn.end_cycle < since or start > end:
+                if txn.end_cycle < since:
                     continue
-                rows.append(Measured(cluster.cluster, f"{txn.opcode.name} of {txn.line:#x}", txn.line, end - start,
+                latency = end - start if start is not None and start <= end else None
+                rows.append(Measured(cluster.cluster, f"{txn.opcode.name} of {txn.line:#x}", txn.line, latency,
                                      end - earliest, self.bound_of(cluster.cluster, txn.line), txn.end_cycle))
         return rows
 
@@ -287,12 +287,12 @@ class LatencyChecker:
                 if latest_end is not None:
                     start = max(start, latest_end + RETIRE_ALLOWANCE)
                 latest_end = access.end_cycle if latest_end is None else max(latest_end, access.end_cycle)
-                if access.end_cycle < since or start > access.end_cycle:
+                if access.end_cycle < since:
                     continue
                 upper = access.end_cycle - PIN_DELAY - (access.complete_cycle + AXI_ELIGIBLE)
+                latency = access.end_cycle - start if start <= access.end_cycle else None
                 rows.append(Measured(requester, f"{access.kind} ID {access.ident} of {access.line:#x}", access.line,
-                                     access.end_cycle - start, upper, self.bound_of(requester, access.line),
-                                     access.end_cycle))
+                                     latency, upper, self.bound_of(requester, access.line), access.end_cycle))
         return rows
 
     def rows(self, since=None):
@@ -303,7 +303,7 @@ class LatencyChecker:
         """Fail on any transaction over its bound, or on a requester with
         fewer than minimum transactions. Returns {requester: (count, worst,
         bound)} and logs it."""
-        rows = self.rows()
+        rows = [row for row in self.rows() if row.latency is not None]
         summary = {}
         for requester in range(NUM_CLUSTERS + NUM_IO_PORTS):
             mine = [row for row in rows if row.requester == requester]
@@ -333,15 +333,17 @@ class LatencyChecker:
         For a cluster it is also at least the largest pin latency, less two
         cycles for the unseen delay from a credit pulse to eligibility.
         OVER_COUNT stays zero, as BOUND holds the requester's largest bound.
-        Every transaction since reset counts, as the monitors see them all."""
+        Transactions count from start(), which must follow the last clear of
+        MAX_LATENCY, or from reset."""
         regs = self.env.regs
-        rows = self.rows(since=0)
+        rows = self.rows()
         for requester in range(NUM_CLUSTERS + NUM_IO_PORTS):
             mine = [row for row in rows if row.requester == requester]
             if not mine:
                 continue
             value = await regs.read(MAX_LATENCY + 0x10 * requester)
-            low = max(row.latency for row in mine) - ADMISSION_SLACK if requester < NUM_CLUSTERS else 0
+            measured = [row.latency for row in mine if row.latency is not None]
+            low = max(measured, default=0) - ADMISSION_SLACK if requester < NUM_CLUSTERS else 0
             high = max(row.upper for row in mine)
             bound = max(row.bound for row in mine if row.bound is not None)
             self.env.log.info(f"MAX_LATENCY[{requester}] = {value}, pins say {low} to {high}, bound {bound}")
