@@ -15,6 +15,8 @@ rtl/port/slh_io_rdata.sv
 rtl/port/slh_io_port.sv
 rtl/adm/slh_tdma.sv
 rtl/adm/slh_region.sv
+rtl/regs/slh_monitor.sv
+rtl/regs/slh_logs.sv
 rtl/regs/slh_regs.sv
 rtl/core/slh_coh_table.sv
 rtl/core/slh_filter.sv
@@ -30,6 +32,7 @@ rtl/core/slh_tracker_entry_back_inval.sv
 rtl/core/slh_tracker_entry_outcome.sv
 rtl/core/slh_tracker_entry_requests.sv
 rtl/core/slh_tracker_entry_response.sv
+rtl/core/slh_tracker_entry_terms.sv
 rtl/core/slh_tracker_entry.sv
 rtl/core/slh_tracker.sv
 rtl/core/slh_snoop.sv

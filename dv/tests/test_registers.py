@@ -65,10 +65,11 @@ async def test_registers(dut):
             expect_equal(env, f"RO register {address:#x}", after, before)
 
     # Reserved ranges read as zero and ignore writes, other holes give PSLVERR
-    for address in (MONITORS, MONITORS + 0x8A0 - 0x800, 0xA00, 0xAFC, 0xC00, 0xCFC):
+    for address in (0xC00, 0xCFC):
         await regs.write(address, 0x1234_5678)
         expect_equal(env, f"reserved {address:#x}", await regs.read(address), 0)
-    for address in (0x024, 0x0FC, 0x180, 0x280, 0x414, 0x418, 0x41C, 0x600, 0x900, 0xE00, 0xFFFC, 0x002):
+    for address in (0x024, 0x0FC, 0x180, 0x280, 0x414, 0x418, 0x41C, 0x600, 0x900, 0xE00, 0xFFFC, 0x002,
+                    MONITORS + 0x0C, MONITORS + 0x90, MONITORS + 0xB4, MONITORS + 0xFC, 0xA0C, 0xA40, 0xAFC):
         await regs.read(address, error=True)
         await regs.write(address, 0, error=True)
 

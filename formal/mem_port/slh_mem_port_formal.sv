@@ -149,8 +149,10 @@ module slh_mem_port_formal
       .dram_r_i           (dram_r),
       .write_error_o      (),
       .write_error_line_o (),
+      .write_error_resp_o (),
       .read_error_o       (),
-      .read_error_line_o  ()
+      .read_error_line_o  (),
+      .read_error_resp_o  ()
   );
 
   // Reference write queue, indexed by sequence number

@@ -238,7 +238,7 @@ module slh_tracker_chain_formal
 
       // Admission order: an entry admitted behind a live claim on its line is
       // not released while that claim is held
-      if (ahead_q) begin
+      if (ahead_q && own_claim_q[first_i]) begin
         assert (!released[second_i]);
       end
 

@@ -56,8 +56,10 @@ module slh_mem_port
     // Error events
     output logic       write_error_o,
     output line_addr_t write_error_line_o,
+    output axi_resp_e  write_error_resp_o,
     output logic       read_error_o,
-    output line_addr_t read_error_line_o
+    output line_addr_t read_error_line_o,
+    output axi_resp_e  read_error_resp_o
 );
 
   `include "slh_assert.svh"
@@ -259,6 +261,7 @@ module slh_mem_port
       wr_done_o <= '0;
       write_error_o <= 1'b0;
       write_error_line_o <= '0;
+      write_error_resp_o <= AxiRespOkay;
     end else begin
       wr_done_valid_o <= b_fire;
       wr_done_o.entry <= wq_entry_q[wq_head_q];
@@ -267,6 +270,7 @@ module slh_mem_port
       wr_done_o.notify <= wq_kind_q[wq_head_q] == MemWritePersist;
       write_error_o <= b_fire && (dram_b_i.resp != AxiRespOkay);
       write_error_line_o <= wq_line_q[wq_head_q];
+      write_error_resp_o <= dram_b_i.resp;
     end
   end
 
@@ -524,13 +528,32 @@ module slh_mem_port
     end
   end
 
+  // Read errors, reported once per burst with the first error response
+  logic      [NumEntries-1:0] r_error_q;
+  axi_resp_e [NumEntries-1:0] r_error_resp_q;
+  logic                       r_error_beat;
+  logic                       r_error_seen;
+  axi_resp_e                  r_error_resp;
+
+  assign r_error_beat = dram_r_i.resp != AxiRespOkay;
+  assign r_error_seen = r_error_q[r_entry] || r_error_beat;
+  assign r_error_resp = r_error_q[r_entry] ? r_error_resp_q[r_entry] : dram_r_i.resp;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      r_error_q <= '0;
+      r_error_resp_q <= '{default: AxiRespOkay};
       read_error_o <= 1'b0;
       read_error_line_o <= '0;
+      read_error_resp_o <= AxiRespOkay;
     end else begin
-      read_error_o <= r_fire && (dram_r_i.resp != AxiRespOkay);
+      if (r_fire) begin
+        r_error_q[r_entry] <= r_error_seen && !dram_r_i.last;
+        r_error_resp_q[r_entry] <= r_error_resp;
+      end
+      read_error_o <= r_last_fire && r_error_seen;
       read_error_line_o <= read_line_q[r_entry];
+      read_error_resp_o <= r_error_resp;
     end
   end
 

@@ -18,6 +18,7 @@ module slh_tracker
     input logic clk_i,
     input logic rst_ni,
 
+    input logic   [7:0] snoop_timeout_i,
     input logic   [7:0] compack_timeout_i,
     input stamp_t       now_i,
 
@@ -90,7 +91,8 @@ module slh_tracker
     output logic                         filter_hit_o,
     output logic        [           2:0] snoops_sent_o,
     output logic                         back_inval_o,
-    output logic                         compack_miss_o
+    output logic                         compack_miss_o,
+    output compack_log_t                 compack_log_o
 );
 
   localparam int unsigned NumRounds = 2 * NumEntries;
@@ -378,6 +380,7 @@ module slh_tracker
     ) u_entry (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
+        .snoop_timeout_i    (snoop_timeout_i),
         .compack_timeout_i  (compack_timeout_i),
         .alloc_i            (alloc_valid_i && (alloc_entry_i == entry_t'(e))),
         .adm_valid_i        (adm_valid_i && (adm_i.entry == entry_t'(e))),
@@ -504,6 +507,18 @@ module slh_tracker
   assign snoops_sent_o = round_valid_o ? 3'($countones(round_o.targets)) : 3'd0;
   assign back_inval_o = round_valid_o && round_o.back_inval;
   assign compack_miss_o = compack_miss != '0;
+
+  // Lowest entry that missed its CompAck, for the log
+  always_comb begin
+    compack_log_o = '0;
+    for (int e = NumEntries - 1; e >= 0; e--) begin
+      if (compack_miss[e]) begin
+        compack_log_o.requester = requester[e];
+        compack_log_o.txn_id = rsp[e].txn_id;
+        compack_log_o.line = line[e];
+      end
+    end
+  end
 
   // Write responses matter only to clean to physical storage, whose response
   // waits for its DRAM copy

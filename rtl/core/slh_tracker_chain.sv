@@ -140,11 +140,15 @@ module slh_tracker_chain
   end
 
   // Release
+  // A wait ends in the first cycle its claim is no longer held, one cycle
+  // before the wait bit clears, because every hand-over on a chain counts in
+  // the line hold terms of the latency bound.
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
-      released_o[e] = own_claim_i[e] && (wait_own_q[e] == '0) && (wait_bi_q[e] == '0) &&
-          (wait_sv_q[e] == '0);
-      bi_released_o[e] = (bi_wait_own_q[e] == '0) && (bi_wait_sv_q[e] == '0);
+      released_o[e] = own_claim_i[e] && ((wait_own_q[e] & own_claim_i) == '0) &&
+          ((wait_bi_q[e] & bi_claim_i) == '0) && ((wait_sv_q[e] & sv_claim_i) == '0);
+      bi_released_o[e] = ((bi_wait_own_q[e] & own_claim_i) == '0) &&
+          ((bi_wait_sv_q[e] & sv_claim_i) == '0);
       waiting_o[e] = own_claim_i[e] && !passed_i[e] &&
           ((wait_own_q[e] != '0) || (wait_bi_q[e] != '0));
     end

@@ -21,6 +21,7 @@ module slh_tracker_entry
     input logic clk_i,
     input logic rst_ni,
 
+    input logic [7:0] snoop_timeout_i,
     input logic [7:0] compack_timeout_i,
 
     // Allocation and the admitted record
@@ -630,6 +631,28 @@ module slh_tracker_entry
       end
     end
   end
+
+  // Latency terms
+  slh_tracker_entry_terms u_terms (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .snoop_timeout_i  (snoop_timeout_i),
+      .compack_timeout_i(compack_timeout_i),
+      .adm_valid_i      (adm_valid_i),
+      .requester_i      (requester_q),
+      .op_i             (op_q),
+      .queued_i         (phase_q == PhaseQueued),
+      .released_i       (released_i),
+      .own_claim_i      (own_claim_q),
+      .last_response_i  (last_response),
+      .bi_claim_i       (bi_claim),
+      .bi_released_i    (bi_released_i),
+      .bi_done_i        (done_bi),
+      .bi_late_i        (snp_done_i.timed_out != '0),
+      .snoop_late_i     (timed_out),
+      .dram_error_i     (dram_err),
+      .compack_miss_i   (compack_miss_o)
+  );
 
   // Outputs
   assign busy_o = phase_q != PhaseFree;

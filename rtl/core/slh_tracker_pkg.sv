@@ -48,4 +48,38 @@ package slh_tracker_pkg;
     return mask;
   endfunction
 
+  // Figures of the latency terms, in cycles, for the snoop and CompAck
+  // contracts in force. The reset contracts (24 and 8) give a snoop round of
+  // 32, S = 51, H = 63, Hm = 40 and B = 37.
+  localparam int unsigned LookupCycles = 3;
+  localparam int unsigned DramReadCycles = 46;
+  localparam int unsigned ResponseCycles = 2;
+  localparam int unsigned CompAckPathCycles = 4;
+  localparam int unsigned SnoopWriteCycles = 5;
+
+  function automatic int unsigned snoop_round_cycles(logic [7:0] snoop_timeout);
+    return 32'(snoop_timeout) + 8;
+  endfunction
+
+  function automatic int unsigned service_cycles(logic [7:0] snoop_timeout);
+    int unsigned source;
+    source = snoop_round_cycles(snoop_timeout);
+    if (source < DramReadCycles) begin
+      source = DramReadCycles;
+    end
+    return LookupCycles + source + ResponseCycles;
+  endfunction
+
+  function automatic int unsigned hold_cycles(logic [7:0] snoop_timeout, logic [7:0] compack_timeout);
+    return service_cycles(snoop_timeout) + 32'(compack_timeout) + CompAckPathCycles;
+  endfunction
+
+  function automatic int unsigned maint_hold_cycles(logic [7:0] snoop_timeout);
+    return LookupCycles + snoop_round_cycles(snoop_timeout) + SnoopWriteCycles;
+  endfunction
+
+  function automatic int unsigned back_inval_cycles(logic [7:0] snoop_timeout);
+    return snoop_round_cycles(snoop_timeout) + SnoopWriteCycles;
+  endfunction
+
 endpackage

@@ -518,6 +518,24 @@ package slh_pkg;
     logic [7:0]                   compack_timeout;
   } cfg_t;
 
+  // Log records
+  typedef struct packed {
+    cluster_mask_t clusters;
+    snoop_id_t     id;
+    line_addr_t    line;
+  } snoop_log_t;
+
+  typedef struct packed {
+    requester_t requester;
+    txn_id_t    txn_id;
+    line_addr_t line;
+  } compack_log_t;
+
+  typedef struct packed {
+    axi_resp_e  resp;
+    line_addr_t line;
+  } dram_log_t;
+
   // Reset schedule tables
   function automatic requester_t reset_slot_owner(build_e build, slot_index_t slot);
     if (build == BuildHn) begin

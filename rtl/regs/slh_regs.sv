@@ -3,9 +3,9 @@
 // Every transfer completes without wait states. We decode the address once and
 // use the same decode for the read word and the write, so a partial write
 // merges its strobed bytes into the register's current value. Unmapped
-// addresses answer with PSLVERR, and the reserved monitor and log windows read
-// as zero and ignore writes. The maintenance window is served by the engine
-// over a one-cycle window port.
+// addresses answer with PSLVERR. The monitor and log windows are served by
+// their own modules, and the maintenance window by the engine, each over a
+// one-cycle window port.
 module slh_regs
   import slh_pkg::*;
   import slh_adm_pkg::*;
@@ -54,9 +54,25 @@ module slh_regs
     input logic compack_timeout_i,
     input logic dram_write_error_i,
     input logic dram_read_error_i,
-    input logic bound_violation_i,
     input logic maint_done_i,
-    input logic maint_error_i
+    input logic maint_error_i,
+
+    // Monitor sources
+    input stamp_t                        txn_finish_i,
+    input entry_mask_t                   txn_done_i,
+    input requester_t  [ NumEntries-1:0] txn_requester_i,
+    input stamp_t      [ NumEntries-1:0] txn_eligible_i,
+    input logic                          filter_hit_i,
+    input logic        [NumClusters-1:0] snoop_sent_i,
+    input logic                          back_inval_i,
+    input logic                          slot_reclaimed_i,
+    input logic                          slot_spare_i,
+
+    // Log records of the interrupt events
+    input snoop_log_t   snoop_log_i,
+    input compack_log_t compack_log_i,
+    input dram_log_t    dram_write_log_i,
+    input dram_log_t    dram_read_log_i
 );
 
   `include "slh_assert.svh"
@@ -89,7 +105,7 @@ module slh_regs
   localparam offset_t WindowMaintenance = 16'hC00;
   localparam int unsigned SlotWindowBits = $clog2(NumSlots * 4);
   localparam int unsigned RegionWindowBits = $clog2(NumRegions * 32);
-  localparam int unsigned ReservedWindowBits = 8;
+  localparam int unsigned WindowBits = RegWindowOffsetWidth;
 
   localparam word_t BuildValue = {
     16'((Build == BuildHn) ? FilterEntries / 64 : 0), 8'(SlcKib / 4), 7'd0, 1'(Build)
@@ -110,7 +126,8 @@ module slh_regs
     RegActive,
     RegRegion,
     RegMaint,
-    RegReserved
+    RegMonitor,
+    RegLog
   } reg_e;
 
   typedef enum logic [RegionFieldWidth-1:0] {
@@ -164,14 +181,12 @@ module slh_regs
         selected = RegActive;
       end else if (in_window(offset, WindowRegion, RegionWindowBits)) begin
         selected = (offset[4:2] <= 3'(RegionLimitHi)) ? RegRegion : RegNone;
-      end else if (in_window(offset, WindowMaintenance, ReservedWindowBits)) begin
+      end else if (in_window(offset, WindowMaintenance, WindowBits)) begin
         selected = RegMaint;
-      end else if (in_window(
-              offset, WindowMonitor, ReservedWindowBits
-          ) || in_window(
-              offset, WindowLog, ReservedWindowBits
-          )) begin
-        selected = RegReserved;
+      end else if (in_window(offset, WindowMonitor, WindowBits)) begin
+        selected = RegMonitor;
+      end else if (in_window(offset, WindowLog, WindowBits)) begin
+        selected = RegLog;
       end
     end
   end
@@ -185,6 +200,55 @@ module slh_regs
   logic                           swap_pending_q;
   slot_table_t                    shadow_q;
   region_cfg_t   [NumRegions-1:0] regions_q;
+
+  // Monitors and logs
+  reg_req_t window_reg;
+  reg_rsp_t monitor_reg;
+  reg_rsp_t log_reg;
+  logic     bound_violation;
+  logic [$clog2(NumClusters+1)-1:0] snoops_sent;
+
+  assign window_reg.write  = apb_pwrite_i;
+  assign window_reg.offset = offset[RegWindowOffsetWidth-1:0];
+  assign window_reg.wdata  = apb_pwdata_i;
+  assign window_reg.strb   = apb_pstrb_i;
+  assign snoops_sent       = $bits(snoops_sent)'($countones(snoop_sent_i));
+
+  slh_monitor #(
+      .Build(Build)
+  ) u_monitor (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .reg_valid_i      (apb_psel_i && apb_penable_i && (selected == RegMonitor)),
+      .reg_i            (window_reg),
+      .reg_o            (monitor_reg),
+      .now_i            (txn_finish_i),
+      .txn_done_i       (txn_done_i),
+      .txn_requester_i  (txn_requester_i),
+      .txn_eligible_i   (txn_eligible_i),
+      .filter_hit_i     (filter_hit_i),
+      .snoops_sent_i    (snoops_sent),
+      .back_inval_i     (back_inval_i),
+      .slot_reclaimed_i (slot_reclaimed_i),
+      .slot_spare_i     (slot_spare_i),
+      .bound_violation_o(bound_violation)
+  );
+
+  slh_logs u_logs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .reg_valid_i       (apb_psel_i && apb_penable_i && (selected == RegLog)),
+      .reg_i             (window_reg),
+      .reg_o             (log_reg),
+      .snoop_timeout_i   (snoop_timeout_i),
+      .snoop_log_i       (snoop_log_i),
+      .compack_miss_i    (compack_timeout_i),
+      .compack_log_i     (compack_log_i),
+      .dram_read_error_i (dram_read_error_i),
+      .dram_read_log_i   (dram_read_log_i),
+      .dram_write_error_i(dram_write_error_i),
+      .dram_write_log_i  (dram_write_log_i)
+  );
 
   // Read word
   word_t                          read_word;
@@ -228,6 +292,8 @@ module slh_regs
         endcase
       end
       RegMaint:          read_word = maint_reg_i.rdata;
+      RegMonitor:        read_word = monitor_reg.rdata;
+      RegLog:            read_word = log_reg.rdata;
       default:           read_word = '0;
     endcase
   end
@@ -261,7 +327,7 @@ module slh_regs
     irq_events[IrqCompackTimeout] = compack_timeout_i;
     irq_events[IrqDramWriteError] = dram_write_error_i;
     irq_events[IrqDramReadError]  = dram_read_error_i;
-    irq_events[IrqBoundViolation] = bound_violation_i;
+    irq_events[IrqBoundViolation] = bound_violation;
     irq_events[IrqMaintDone]      = maint_done_i;
     irq_events[IrqMaintError]     = maint_error_i;
   end
@@ -326,7 +392,9 @@ module slh_regs
   assign apb_prdata_o          = read_word;
   assign apb_pready_o          = 1'b1;
   assign apb_pslverr_o         = access && ((selected == RegNone) ||
-                                            (selected == RegMaint && maint_reg_i.error));
+                                            (selected == RegMaint && maint_reg_i.error) ||
+                                            (selected == RegMonitor && monitor_reg.error) ||
+                                            (selected == RegLog && log_reg.error));
 
   assign maint_reg_valid_o     = access && (selected == RegMaint);
   assign maint_reg_o.write     = apb_pwrite_i;

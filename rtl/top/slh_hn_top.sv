@@ -108,6 +108,21 @@ module slh_hn_top
   logic        dram_write_error;
   logic        dram_read_error;
 
+  // Monitor and log sources
+  entry_mask_t                  txn_done;
+  requester_t  [NumEntries-1:0] txn_requester;
+  stamp_t      [NumEntries-1:0] txn_eligible;
+  stamp_t                       txn_finish;
+  logic                         filter_hit;
+  logic                         back_inval;
+  logic                         slot_spare;
+  logic                         slot_reclaimed;
+  snoop_log_t                   snoop_log;
+  compack_log_t                 compack_log;
+  dram_log_t                    dram_write_log;
+  dram_log_t                    dram_read_log;
+  logic        [NumClusters-1:0] snoop_sent;
+
   // Maintenance window
   // The maintenance engine is not built yet, so its window reads as zero and
   // ignores writes.
@@ -152,9 +167,21 @@ module slh_hn_top
       .maint_reg_valid_o (maint_reg_valid),
       .maint_reg_o       (maint_reg),
       .maint_reg_i       (maint_reg_rsp),
-      .bound_violation_i (1'b0),
       .maint_done_i      (1'b0),
-      .maint_error_i     (1'b0)
+      .maint_error_i     (1'b0),
+      .txn_finish_i      (txn_finish),
+      .txn_done_i        (txn_done),
+      .txn_requester_i   (txn_requester),
+      .txn_eligible_i    (txn_eligible),
+      .filter_hit_i      (filter_hit),
+      .snoop_sent_i      (snoop_sent),
+      .back_inval_i      (back_inval),
+      .slot_reclaimed_i  (slot_reclaimed),
+      .slot_spare_i      (slot_spare),
+      .snoop_log_i       (snoop_log),
+      .compack_log_i     (compack_log),
+      .dram_write_log_i  (dram_write_log),
+      .dram_read_log_i   (dram_read_log)
   );
 
   // Requester signals, indexed by requester number
@@ -284,17 +311,12 @@ module slh_hn_top
   assign compack_valid[MaintRequester]  = 1'b0;
   assign compack_txn_id[MaintRequester] = '0;
 
-  // Monitor and log sources
-  // The monitor and log registers are reserved windows for now, so these
-  // outputs have no reader yet.
+  assign snoop_sent = snp_valid;
+
+  // A late snoop response only ends its quarantine, so nothing reads it here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            slot_spare;
-  logic                            slot_reclaimed;
-  cluster_mask_t                   timeout_clusters;
-  snoop_id_t                       timeout_id;
-  line_addr_t                      timeout_line;
-  logic          [NumClusters-1:0] late_valid;
-  snoop_id_t     [NumClusters-1:0] late_id;
+  logic      [NumClusters-1:0] late_valid;
+  snoop_id_t [NumClusters-1:0] late_id;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Admission
@@ -346,6 +368,7 @@ module slh_hn_top
       .rst_ni            (rst_n),
       .regions_i         (cfg.regions),
       .locked_ways_i     (cfg.locked_ways),
+      .snoop_timeout_i   (cfg.snoop_timeout),
       .compack_timeout_i (cfg.compack_timeout),
       .now_i             (now),
       .alloc_valid_i     (alloc_valid),
@@ -388,7 +411,16 @@ module slh_hn_top
       .dram_r_i          (dram_r_i),
       .compack_miss_o    (compack_miss),
       .dram_write_error_o(dram_write_error),
-      .dram_read_error_o (dram_read_error)
+      .dram_read_error_o (dram_read_error),
+      .txn_done_o        (txn_done),
+      .txn_requester_o   (txn_requester),
+      .txn_eligible_o    (txn_eligible),
+      .txn_finish_o      (txn_finish),
+      .filter_hit_o      (filter_hit),
+      .back_inval_o      (back_inval),
+      .compack_log_o     (compack_log),
+      .dram_write_log_o  (dram_write_log),
+      .dram_read_log_o   (dram_read_log)
   );
 
   // Snoop engine
@@ -409,9 +441,9 @@ module slh_hn_top
       .sdat_i            (sdat),
       .timeout_i         (cfg.snoop_timeout),
       .timeout_valid_o   (snoop_timeout_event),
-      .timeout_clusters_o(timeout_clusters),
-      .timeout_id_o      (timeout_id),
-      .timeout_line_o    (timeout_line),
+      .timeout_clusters_o(snoop_log.clusters),
+      .timeout_id_o      (snoop_log.id),
+      .timeout_line_o    (snoop_log.line),
       .late_valid_o      (late_valid),
       .late_id_o         (late_id)
   );

@@ -20,6 +20,7 @@ module slh_home_core
     // Configuration
     input region_cfg_t   [NumRegions-1:0] regions_i,
     input slc_way_mask_t                  locked_ways_i,
+    input logic          [           7:0] snoop_timeout_i,
     input logic          [           7:0] compack_timeout_i,
 
     // Scheduler
@@ -72,24 +73,26 @@ module slh_home_core
     // Status events
     output logic compack_miss_o,
     output logic dram_write_error_o,
-    output logic dram_read_error_o
+    output logic dram_read_error_o,
+
+    // Monitor and log sources
+    output entry_mask_t                  txn_done_o,
+    output requester_t  [NumEntries-1:0] txn_requester_o,
+    output stamp_t      [NumEntries-1:0] txn_eligible_o,
+    output stamp_t                       txn_finish_o,
+    output logic                         filter_hit_o,
+    output logic                         back_inval_o,
+    output compack_log_t                 compack_log_o,
+    output dram_log_t                    dram_write_log_o,
+    output dram_log_t                    dram_read_log_o
 );
 
   localparam int unsigned VictimDepth = 4;
 
-  // Monitor and log sources
-  // The monitor and log registers are reserved windows for now, so these
-  // outputs have no reader yet.
+  // The monitors count snoops at the cluster channels, where a quarantined
+  // target gets none, so the tracker's count of round targets has no reader.
   /* verilator lint_off UNUSEDSIGNAL */
-  entry_mask_t                  txn_done;
-  requester_t  [NumEntries-1:0] txn_requester;
-  stamp_t      [NumEntries-1:0] txn_eligible;
-  stamp_t                       txn_finish;
-  logic                         filter_hit;
-  logic        [           2:0] snoops_sent;
-  logic                         back_inval;
-  line_addr_t                   write_error_line;
-  line_addr_t                   read_error_line;
+  logic       [           2:0] snoops_sent;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Region stage
@@ -142,6 +145,7 @@ module slh_home_core
   ) u_tracker (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .snoop_timeout_i    (snoop_timeout_i),
       .compack_timeout_i  (compack_timeout_i),
       .now_i              (now_i),
       .alloc_valid_i      (alloc_valid_i),
@@ -193,14 +197,15 @@ module slh_home_core
       .mem_wr_ready_i     (mem_wr_ready),
       .mem_wr_done_valid_i(mem_wr_done_valid),
       .mem_wr_done_i      (mem_wr_done),
-      .txn_done_o         (txn_done),
-      .txn_requester_o    (txn_requester),
-      .txn_eligible_o     (txn_eligible),
-      .txn_finish_o       (txn_finish),
-      .filter_hit_o       (filter_hit),
+      .txn_done_o         (txn_done_o),
+      .txn_requester_o    (txn_requester_o),
+      .txn_eligible_o     (txn_eligible_o),
+      .txn_finish_o       (txn_finish_o),
+      .filter_hit_o       (filter_hit_o),
       .snoops_sent_o      (snoops_sent),
-      .back_inval_o       (back_inval),
-      .compack_miss_o     (compack_miss_o)
+      .back_inval_o       (back_inval_o),
+      .compack_miss_o     (compack_miss_o),
+      .compack_log_o      (compack_log_o)
   );
 
   // Lookup pipeline
@@ -290,9 +295,11 @@ module slh_home_core
       .dram_r_ready_o     (dram_r_ready_o),
       .dram_r_i           (dram_r_i),
       .write_error_o      (dram_write_error_o),
-      .write_error_line_o (write_error_line),
+      .write_error_line_o (dram_write_log_o.line),
+      .write_error_resp_o (dram_write_log_o.resp),
       .read_error_o       (dram_read_error_o),
-      .read_error_line_o  (read_error_line)
+      .read_error_line_o  (dram_read_log_o.line),
+      .read_error_resp_o  (dram_read_log_o.resp)
   );
 
   // Checks

@@ -91,6 +91,20 @@ module slh_pool_top
   logic        dram_write_error;
   logic        dram_read_error;
 
+  // Monitor and log sources
+  entry_mask_t                  txn_done;
+  requester_t  [NumEntries-1:0] txn_requester;
+  stamp_t      [NumEntries-1:0] txn_eligible;
+  stamp_t                       txn_finish;
+  logic                         filter_hit;
+  logic                         back_inval;
+  logic                         slot_spare;
+  logic                         slot_reclaimed;
+  snoop_log_t                   snoop_log;
+  compack_log_t                 compack_log;
+  dram_log_t                    dram_write_log;
+  dram_log_t                    dram_read_log;
+
   // Maintenance window
   // The maintenance engine is not built yet, so its window reads as zero and
   // ignores writes.
@@ -134,9 +148,21 @@ module slh_pool_top
       .maint_reg_valid_o (maint_reg_valid),
       .maint_reg_o       (maint_reg),
       .maint_reg_i       (maint_reg_rsp),
-      .bound_violation_i (1'b0),
       .maint_done_i      (1'b0),
-      .maint_error_i     (1'b0)
+      .maint_error_i     (1'b0),
+      .txn_finish_i      (txn_finish),
+      .txn_done_i        (txn_done),
+      .txn_requester_i   (txn_requester),
+      .txn_eligible_i    (txn_eligible),
+      .filter_hit_i      (filter_hit),
+      .snoop_sent_i      ('0),
+      .back_inval_i      (back_inval),
+      .slot_reclaimed_i  (slot_reclaimed),
+      .slot_spare_i      (slot_spare),
+      .snoop_log_i       (snoop_log),
+      .compack_log_i     (compack_log),
+      .dram_write_log_i  (dram_write_log),
+      .dram_read_log_i   (dram_read_log)
   );
 
   // Requester signals, indexed by requester number
@@ -211,14 +237,6 @@ module slh_pool_top
   assign compack_valid[MaintRequester]  = 1'b0;
   assign compack_txn_id[MaintRequester] = '0;
 
-  // Monitor and log sources
-  // The monitor and log registers are reserved windows for now, so these
-  // outputs have no reader yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        slot_spare;
-  logic        slot_reclaimed;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Admission
   entry_mask_t entry_busy;
   logic        alloc_valid;
@@ -271,6 +289,7 @@ module slh_pool_top
       .rst_ni            (rst_n),
       .regions_i         (cfg.regions),
       .locked_ways_i     (cfg.locked_ways),
+      .snoop_timeout_i   (cfg.snoop_timeout),
       .compack_timeout_i (cfg.compack_timeout),
       .now_i             (now),
       .alloc_valid_i     (alloc_valid),
@@ -313,7 +332,16 @@ module slh_pool_top
       .dram_r_i          (dram_r_i),
       .compack_miss_o    (compack_miss),
       .dram_write_error_o(dram_write_error),
-      .dram_read_error_o (dram_read_error)
+      .dram_read_error_o (dram_read_error),
+      .txn_done_o        (txn_done),
+      .txn_requester_o   (txn_requester),
+      .txn_eligible_o    (txn_eligible),
+      .txn_finish_o      (txn_finish),
+      .filter_hit_o      (filter_hit),
+      .back_inval_o      (back_inval),
+      .compack_log_o     (compack_log),
+      .dram_write_log_o  (dram_write_log),
+      .dram_read_log_o   (dram_read_log)
   );
 
   // No snoop engine
@@ -322,6 +350,7 @@ module slh_pool_top
   assign snp_done_valid      = 1'b0;
   assign snp_done            = '0;
   assign snoop_timeout_event = 1'b0;
+  assign snoop_log           = '0;
 
   // Checks
   `SLH_ASSERT(no_snoop_round, !round_valid, clk_i, rst_n)

@@ -44,8 +44,10 @@ module m27_mem_port
 
     output logic       write_error_o,
     output line_addr_t write_error_line_o,
+    output axi_resp_e  write_error_resp_o,
     output logic       read_error_o,
-    output line_addr_t read_error_line_o
+    output line_addr_t read_error_line_o,
+    output axi_resp_e  read_error_resp_o
 );
 
   // The tracker drives '0 between reads, and the mutant drives '1

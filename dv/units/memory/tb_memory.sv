@@ -197,8 +197,10 @@ module tb_memory
       .dram_r_i           (r),
       .write_error_o      (write_error),
       .write_error_line_o (write_error_line),
+      .write_error_resp_o (),
       .read_error_o       (read_error),
-      .read_error_line_o  (read_error_line)
+      .read_error_line_o  (read_error_line),
+      .read_error_resp_o  ()
   );
 
   // Outputs as plain signals

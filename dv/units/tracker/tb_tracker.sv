@@ -77,6 +77,7 @@ module tb_tracker;
   slh_tracker u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
+      .snoop_timeout_i    (8'd24),
       .compack_timeout_i  (8'd8),
       .now_i              (now),
       .alloc_valid_i      (alloc_valid),
@@ -135,7 +136,8 @@ module tb_tracker;
       .filter_hit_o       (filter_hit),
       .snoops_sent_o      (snoops_sent),
       .back_inval_o       (back_inval),
-      .compack_miss_o     (compack_miss)
+      .compack_miss_o     (compack_miss),
+      .compack_log_o      ()
   );
 
   int unsigned cycle;

@@ -12,6 +12,7 @@ rtl/core/slh_tracker_entry_back_inval.sv
 rtl/core/slh_tracker_entry_outcome.sv
 rtl/core/slh_tracker_entry_requests.sv
 rtl/core/slh_tracker_entry_response.sv
+rtl/core/slh_tracker_entry_terms.sv
 rtl/core/slh_tracker_entry.sv
 rtl/core/slh_tracker.sv
 dv/units/tracker/tb_tracker.sv

@@ -1,0 +1,181 @@
+// Latency terms of one tracker entry, checked against their specified figures
+//
+// We count the cycles of each term of the latency bound as the entry lives
+// through it and assert the figure when the term ends. A term counts from the
+// entry's last release, because an entry sent back by the lookup waits again
+// behind a back-invalidation, which is a term of its own. Terms that rest on a
+// contract (snoop, CompAck, DRAM read without error) are not checked for a
+// transaction that saw that contract broken. Only simulation builds count.
+`include "slh_assert.svh"
+
+module slh_tracker_entry_terms
+  import slh_pkg::*;
+  import slh_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [7:0] snoop_timeout_i,
+    input logic [7:0] compack_timeout_i,
+
+    // Admission and the record
+    input logic       adm_valid_i,
+    input requester_t requester_i,
+    input op_e        op_i,
+
+    // Own line
+    input logic queued_i,
+    input logic released_i,
+    input logic own_claim_i,
+    input logic last_response_i,
+
+    // Back-invalidation
+    input logic bi_claim_i,
+    input logic bi_released_i,
+    input logic bi_done_i,
+    input logic bi_late_i,
+
+    // Broken contracts
+    input logic snoop_late_i,
+    input logic dram_error_i,
+    input logic compack_miss_i
+);
+
+`ifdef SLH_ASSERTS_ON
+  localparam int unsigned CountWidth = 12;
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  // Figures of the current contracts
+  count_t limit_s;
+  count_t limit_h;
+  count_t limit_hm;
+  count_t limit_b;
+
+  assign limit_s  = count_t'(service_cycles(snoop_timeout_i));
+  assign limit_h  = count_t'(hold_cycles(snoop_timeout_i, compack_timeout_i));
+  assign limit_hm = count_t'(maint_hold_cycles(snoop_timeout_i));
+  assign limit_b  = count_t'(back_inval_cycles(snoop_timeout_i));
+
+  // Own line: from the last release to the last response beat and to the end
+  // of the claim
+  logic   release_start;
+  logic   queued_released_q;
+  logic   service_open_q;
+  logic   hold_open_q;
+  logic   broken_q;
+  count_t service_q;
+  count_t hold_q;
+  logic   maintenance;
+
+  assign release_start = queued_i && released_i && !queued_released_q;
+  assign maintenance   = 32'(requester_i) == MaintRequester;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_released_q <= 1'b0;
+      service_open_q <= 1'b0;
+      hold_open_q <= 1'b0;
+      broken_q <= 1'b0;
+      service_q <= '0;
+      hold_q <= '0;
+    end else begin
+      queued_released_q <= queued_i && released_i;
+      if (adm_valid_i) begin
+        broken_q <= 1'b0;
+        service_open_q <= 1'b0;
+        hold_open_q <= 1'b0;
+      end
+      if (snoop_late_i || dram_error_i || compack_miss_i) begin
+        broken_q <= 1'b1;
+      end
+      if (release_start) begin
+        service_open_q <= 1'b1;
+        hold_open_q <= 1'b1;
+        service_q <= '0;
+        hold_q <= '0;
+      end else begin
+        if (service_open_q) begin
+          service_q <= service_q + 1'b1;
+        end
+        if (hold_open_q) begin
+          hold_q <= hold_q + 1'b1;
+        end
+      end
+      if (last_response_i) begin
+        service_open_q <= 1'b0;
+      end
+      if (hold_open_q && !own_claim_i) begin
+        hold_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // Back-invalidation: from its release to the end of its claim
+  logic   bi_open_q;
+  logic   bi_broken_q;
+  count_t bi_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_open_q <= 1'b0;
+      bi_broken_q <= 1'b0;
+      bi_q <= '0;
+    end else begin
+      if (bi_claim_i && bi_released_i && !bi_open_q) begin
+        bi_open_q <= 1'b1;
+        bi_broken_q <= 1'b0;
+        bi_q <= '0;
+      end else if (bi_open_q) begin
+        bi_q <= bi_q + 1'b1;
+      end
+      if (bi_done_i && bi_late_i) begin
+        bi_broken_q <= 1'b1;
+      end
+      if (bi_open_q && !bi_claim_i) begin
+        bi_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // A clean to physical storage answers after its DRAM write response, which
+  // has its own term
+  logic service_checked;
+  logic hold_checked;
+
+  assign service_checked = service_open_q && !broken_q && !maintenance && (op_i != OpCleanPhysical);
+  assign hold_checked = hold_open_q && !broken_q;
+
+  `SLH_ASSERT(TermS, service_checked && last_response_i |-> service_q + 1 <= limit_s)
+  // A successor on the line is released in the first cycle without the
+  // claim, so the hold terms run to that cycle
+  `SLH_ASSERT(TermH, hold_checked && !maintenance && !own_claim_i |-> hold_q + 1 <= limit_h)
+  `SLH_ASSERT(TermHm, hold_checked && maintenance && !own_claim_i |-> hold_q + 1 <= limit_hm)
+  `SLH_ASSERT(TermB, bi_open_q && !bi_broken_q && !bi_claim_i |-> bi_q + 1 <= limit_b)
+  `SLH_COVER(TermSEnds, service_checked && last_response_i)
+  `SLH_COVER(TermBEnds, bi_open_q && !bi_claim_i)
+`endif
+
+  // Ports that only the checks read
+  logic unused_inputs;
+
+  assign unused_inputs = ^{
+    snoop_timeout_i,
+    compack_timeout_i,
+    adm_valid_i,
+    requester_i,
+    op_i,
+    queued_i,
+    released_i,
+    own_claim_i,
+    last_response_i,
+    bi_claim_i,
+    bi_released_i,
+    bi_done_i,
+    bi_late_i,
+    snoop_late_i,
+    dram_error_i,
+    compack_miss_i
+  };
+
+endmodule
