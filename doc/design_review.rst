@@ -231,3 +231,50 @@ are part of the interface specification.
        queue before the line is released. The filter keeps the late cluster
        present, and a requester that was owner stays owner.
      - ``test_rv5_timeout_keeps_dirty``
+
+Findings of the latency term checks
+-----------------------------------
+
+The per-entry term checks (``slh_tracker_entry_terms``) compare every term
+of the latency bound with its figure in every test. They found the cases
+below. A row without a fix is open and listed as a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 9 29 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LT-1
+     - Four clusters ReadUnique one line in turn. Each snoop is answered in
+       the contract's last cycle, DRAM answers at 40 cycles and CompAck
+       comes 8 cycles after the last beat. A predecessor holds the line 62
+       cycles from its release to the next release, over ``H`` = 61,
+       because the next entry was released one cycle after the claim ended
+       and ``H`` had no cycles for the CompAck path through the port.
+     - medium
+     - The next entry is released in the first cycle without the claim.
+       ``H`` counts 4 cycles after the CompAck contract, so it is 63, and
+       ``W`` and ``A`` are stated exactly (63 and 3). The reset case of a
+       cluster is 383 cycles.
+     - ``test_latency_worst_case``
+   * - LT-2
+     - The pool build with every AXI port saturated. An AXI read waits for
+       shared resources after release and takes ``S`` = 53 cycles, over its
+       figure of 51.
+     - high
+     - None yet. The arbitration waits after release are not yet inside
+       the figures (Latency bound, Waits after admission).
+     - ``test_pool_random_seed2``
+   * - LT-3
+     - A cluster cleans line L to physical storage with nothing dirty, so a
+       write with no strobes is queued behind up to 15 other writes.
+       Another cluster's read of L misses the SLC and waits in the memory
+       port for that write's response, up to 104 cycles beyond ``S``.
+     - high
+     - None yet. The wait is its own term ``Wp``, which the reset case of
+       a cluster cannot absorb.
+     - none yet

@@ -1015,7 +1015,7 @@ that cluster.
   kept a copy. The old owner stays owner if it was not snooped, was late or
   kept a copy, and otherwise the line has no owner.
 * The pair (cluster, snoop identifier) is quarantined until the late
-  response arrives, which is logged and dropped. A later round that would
+  response arrives, which ends the quarantine and is dropped. A later round that would
   use a quarantined pair toward that cluster finishes at once as timed out,
   and the cluster does not see that snoop.
 
@@ -1411,8 +1411,8 @@ At the cluster pins both ends can be seen.
   older request, the cluster has granted the response and data credits it
   needs, and one of the cluster's reserved tracker entries is free, is
   eligible in cycle ``e = t + 3``. A WriteBackFull or WriteCleanFull whose
-  last data beat comes later, in cycle ``t_d``, is eligible in cycle
-  ``t_d + 3`` under the same conditions.
+  last data beat is on the pins in cycle ``t_d`` is eligible in cycle
+  ``max(t + 3, t_d + 2)`` under the same conditions.
 
 For example, a ReadShared on the pins in cycle 100 of an idle home, whose
 last data beat is on the pins in cycle 180, is measured as 180 - 1 - 103 =
@@ -1455,12 +1455,16 @@ is not zero and ``L > BOUND[r]``, ``OVER_COUNT[r]`` counts one and
 
 Counters saturate at their largest value and stay there until they are
 cleared. A read returns the value the register held at the start of the
-access cycle, so an event counted in that cycle shows only in later reads.
-A write clears the register as if it had been zero at the start of the
-cycle, so an event counted in the same cycle leaves the counter at one, and
-a transaction that completes in that cycle leaves its latency in
-``MAX_LATENCY[r]``. Writing ``BOUND[r]`` takes effect for transactions that
-complete in the next cycle or later.
+access cycle, never a partly updated one. The monitors fold a completion or
+an event into the registers two cycles after it happens, so a transaction
+with ``d`` in cycle 500 (its last beat on the cluster pins in cycle 501) is
+seen by a read whose access phase is in cycle 502 or later. A write clears
+the register as if it had been zero at the start of the access cycle, and
+whatever is folded in that cycle is kept. For example, a transaction with
+``d`` one cycle before the access phase of a write to ``MAX_LATENCY[r]``
+leaves its latency there after the write, and one with ``d`` two cycles
+before does not. ``BOUND[r]`` is compared with transactions whose ``d``
+falls after the access phase of the write.
 
 Logs
 ~~~~
@@ -1485,7 +1489,9 @@ registers keep their values until the next event is logged.
        bit 0 = 1 marks a back-invalidation, whose line is then lost.
    * - ``COMPACK_LOG``
      - A CompAck timeout, the event of ``IRQ_STATUS[1]``, with the cluster,
-       the transaction tag of the response and its line.
+       the transaction tag of the response and its line. Timeouts of
+       several transactions in one cycle are one event, and the log keeps
+       the one in the lowest-numbered tracker entry.
    * - ``DRAM_READ_LOG``
      - A DRAM read burst with SLVERR or DECERR on any beat, the event of
        ``IRQ_STATUS[3]``. It counts once per burst, at its last beat, and

@@ -20,10 +20,14 @@ for long. The same-line chain ahead of a transaction holds at most one
 transaction from each other requester, at most one maintenance line
 operation and at most one back-invalidation.
 
-The terms below are design targets that the RTL must meet. The terms
-themselves have not been measured one by one. The tests measure whole
-latencies at the pins against the resulting bounds, and the results are in
-the last section.
+Each term is checked on its own in every simulation. Every tracker entry
+counts the cycles of the terms it lives through and asserts the figures of
+the tables below (``slh_tracker_entry_terms``), and admission to release is
+asserted in the tracker chains. The figures follow the snoop and CompAck
+contracts programmed in ``SNOOP_TIMEOUT`` and ``COMPACK_TIMEOUT``. A term is
+not checked for a transaction that saw its contract broken (a late snoop, a
+late CompAck or a DRAM error). The tests also compare whole latencies with
+the bounds, and the results are in the last section.
 
 Terms
 -----
@@ -36,23 +40,27 @@ Terms
      - Meaning
      - Value (cycles)
    * - ``W(r)``
-     - Longest gap between the starts of two consecutive slots that ``r``
-       owns, wrapping around the frame. A transaction that becomes eligible
-       just after its slot started waits for the next one.
-     - 8 times the gap in slots. 64 for a cluster under the reset table.
+     - Longest wait from eligibility to the first cycle of the next slot
+       that ``r`` owns, wrapping around the frame. A transaction that
+       becomes eligible one cycle after its slot started waits for the next
+       one.
+     - 8 times the gap in slots, minus 1. 63 for a cluster under the reset
+       table.
    * - ``A``
-     - Admission to release. The region lookup takes one registered cycle
-       and the tracker's line compare takes one more.
-     - 2
+     - Admission (the slot's first cycle) to release. The scheduler
+       registers its choice, the region lookup takes one registered cycle
+       and the tracker's line compare one more.
+     - 3
    * - ``S``
-     - Service, from release to the last response beat. The snoop round and
-       the DRAM read run in parallel, so only the longer of the two counts.
+     - Service, from release to the cycle the last response beat leaves
+       the home. The snoop round and the DRAM read run in parallel, so only
+       the longer of the two counts.
      - 3 + max(32, 46) + 2 = 51
    * - ``H``
-     - Time one cluster or IO predecessor holds the line after its release.
-       It ends when the last response beat has left, CompAck is in and the
-       SLC write is done.
-     - S + 8 + 2 = 61
+     - Time one cluster or IO predecessor holds the line, from its release
+       to the release of the next transaction on the line. It ends when the
+       last response beat has left, CompAck is in and the SLC write is done.
+     - S + 8 + 4 = 63
    * - ``P(r)``
      - Number of other clusters and AXI ports that can reach the line,
        counted from the host mask of its region.
@@ -64,8 +72,9 @@ Terms
        queue.
      - 3 + 32 + 5 = 40, or 0 if the engine cannot reach the region
    * - ``B``
-     - One back-invalidation ahead. A snoop round to the present clusters,
-       then the dirty data is written into the SLC or the write queue.
+     - One back-invalidation ahead, from its release to the release of the
+       transaction behind it. A snoop round to the present clusters, then
+       the dirty data is written into the SLC or the write queue.
      - 32 + 5 = 37, or 0 in a private region
 
 The components of ``S``, ``H``, ``Hm`` and ``B`` are the following.
@@ -93,19 +102,94 @@ The components of ``S``, ``H``, ``Hm`` and ``B`` are the following.
      - 2
      - Tracker to the port's response channel
    * - CompAck
-     - 8
-     - The CompAck contract. A late CompAck is cut off by its timer.
-   * - SLC fill
-     - 2
-     - Writing the line into the SLC data bank after the response
+     - 8 + 4
+     - The CompAck contract, counted from the last response beat on the
+       pins, which is one cycle after it leaves the home. The port registers
+       CompAck, the entry finishes with the line in the next cycle, and the
+       next entry on the line is released in the first cycle without the
+       claim. A late CompAck is cut off by its timer. The SLC fill of a read
+       runs in the same cycles.
    * - SLC write of snooped dirty data
      - 5
      - The line reaches the SLC bank or the memory write queue
 
-Short waits for shared resources must fit inside these figures. Examples
-are the lookup pipeline when several entries are released in the same
-cycle, a busy SLC bank, and a line that is still leaving the SLC data array
-as a victim.
+Waits after admission
+---------------------
+
+Every wait that a transaction can meet after admission is either one of
+the terms or part of one. The table lists each wait, where it is counted
+and how far the RTL is from its figure. A wait marked open is not yet
+inside the figures in the worst case, so the bound is not yet proven for
+the traffic that causes it. The figures in the last column are worst cases
+of the arbiters as built (round-robin over every entry), not measurements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Wait
+     - Counted in
+     - Derivation and status
+   * - Hand-over on a chain
+     - ``H``, ``B``
+     - The next entry is released in the first cycle after a claim ends,
+       so a hand-over adds no cycle beyond the hold terms.
+   * - Port buffer read of write data
+     - ``S``
+     - One shared read port, round-robin over 16 entries. 1 cycle alone,
+       up to 16 when every entry asks in the same cycle. Open.
+   * - Lookup arbitration
+     - ``S`` (lookup)
+     - The pipeline takes one request per cycle, round-robin over 16
+       entries. A release alone enters in the next cycle. When many entries
+       are released in the same cycle, as after a back-invalidation that
+       several chains wait for, the last one waits up to 15 cycles. Open.
+   * - Snoop round issue slot
+     - ``S`` (snoop round)
+     - One round per cycle, round-robin over 32 own and back-invalidation
+       rounds. Up to 31 cycles when every entry opens both rounds in the
+       same cycle. Open.
+   * - SLC bank
+     - ``S`` (SLC read), ``H`` (SLC fill)
+     - One access per cycle, round-robin over 16 entries, and a victim read
+       stalls while the victim buffer is full. Open.
+   * - Victim in the SLC victim buffer
+     - ``S`` (DRAM read)
+     - A read of a line that is on its way from the SLC to the write queue
+       waits until the line is in the queue and is then served from it.
+       The buffer holds four lines and moves one per cycle while the queue
+       has room, so the wait is at most 6 cycles, and serving takes 5. This
+       fits in the 46 cycles of the DRAM read.
+   * - Partial write in the write queue
+     - ``Wp``, its own term
+     - A read of a line with a partial write queued (a no-allocate IO write,
+       a clean to physical storage with nothing dirty, which queues a write
+       with no strobes, or a partial write after a DRAM read error) waits
+       until that write's response. The queue holds 16 lines in order on
+       one write ID, so ``Wp`` = 4 x 16 + 40 = 104 cycles, the W beats of
+       every queued line and then the response. A cluster in the reset case can meet it through
+       a clean to physical storage of the same line, so that case is open.
+   * - Write queue ahead of a clean to physical storage
+     - ``Wp``, for its own requester
+     - Its response waits for its DRAM write response behind every older
+       queued write, up to ``Wp``. Nobody else waits, because the line is
+       handed on once the copy is queued.
+   * - Return path from the write queue
+     - ``S`` (DRAM read)
+     - A read served from the queue holds DRAM read data for 4 cycles. DRAM
+       does not count those cycles against its 40, but the reads behind
+       them wait. Each read that hits the queue adds 4 cycles. Open.
+   * - Response and data channel of the requester
+     - ``S`` (response)
+     - One response and one line at a time per port, round-robin over the
+       entries of the requester. A cluster can hold five entries (two of
+       its own and the pool), so a line can wait for four others, 16
+       cycles. Open.
+
+With the figures above the reset case of a cluster comes to 383 cycles,
+one under the target, so any open wait that reaches its worst case can
+break the target. The directed worst case reaches ``S`` = 49 and ``H`` = 61,
+which leaves 8 cycles for those waits in that case.
 
 The snoop round and CompAck terms hold only while the clusters keep their
 contracts. A cluster that breaks one costs every other requester at most its
@@ -157,53 +241,52 @@ slot 31.
      - S
      - Bound
    * - Cluster, time-critical region of the four clusters and the engine
-     - 64
-     - 2
-     - 3 x 61
+     - 63
+     - 3
+     - 3 x 63
      - 40
      - 37
      - 51
-     - 377
+     - 383
    * - AXI port 0 to 2, shareable region of the four clusters, the port and
        the engine
-     - 64
-     - 2
-     - 4 x 61
+     - 63
+     - 3
+     - 4 x 63
      - 40
      - 37
      - 51
-     - 438
+     - 446
    * - AXI port 3, same region
-     - 128
-     - 2
-     - 4 x 61
+     - 127
+     - 3
+     - 4 x 63
      - 40
      - 37
      - 51
-     - 502
+     - 510
    * - AXI port 0 to 2, private region of the port and the engine
-     - 64
-     - 2
+     - 63
+     - 3
      - 0
      - 40
      - 0
      - 51
      - 157
    * - Maintenance engine, region of the four clusters and the engine
-     - 256
-     - 2
-     - 4 x 61
+     - 255
+     - 3
+     - 4 x 63
      - 0
      - 37
      - 40
-     - 579
+     - 587
 
-The requirement for the first case is at most 384 cycles, which leaves 7
-cycles of margin. For the engine the service term is its own line operation
-(``Hm`` = 40) and no other maintenance operation can be ahead of it. Clean
-to physical storage issued by the engine also waits for the writes queued
-ahead of it on the single DRAM write ID. That term is not derived yet and
-will be added with the maintenance engine.
+The requirement for the first case is at most 384 cycles, which leaves 1
+cycle of margin for the open waits above. For the engine the service term is its own line operation
+(``Hm`` = 40) and no other maintenance operation can be ahead of it. A clean
+to physical storage, from a cluster or from the engine, adds ``Wp`` to the
+bound of its own requester.
 
 Across a table swap
 -------------------
@@ -220,8 +303,8 @@ software swaps to a table that gives it slots 7, 15, 23 and 31. A request
 that becomes eligible one cycle after slot 24 started (cycle 193 of the last
 old frame) finds no more cluster 0 slots in that frame, and its first new
 slot is slot 7 of the next frame, at cycle 256 + 56 = 312. It waits 119
-cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) = 120 instead of 64,
-and the bound for the first case above becomes 433.
+cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) - 1 = 119 instead of
+63, and the bound for the first case above becomes 439.
 
 A requester that owns no slot in the new table has no bound under it. Its
 transactions are admitted only in reclaimed slots.
@@ -254,13 +337,14 @@ value.
 Measuring at the pins
 ---------------------
 
-Eligibility is not visible at the pins. Until the monitors exist, the
-latency test measures at the ports and starts the count at the latest of
-these cycles:
+The monitors measure from eligibility to the cycle the last response beat
+leaves the home, as the interface specification defines (Measured latency).
+A testbench can bound each transaction from the pins. The start is never
+before the request is complete at the port plus 3 cycles (2 after the last
+write-back data beat), and the end is the last response beat on the pins.
+For a stricter start the latency tests also take the latest of these
+cycles:
 
-* the cycle the request is complete at the port, plus ``E`` = 2 cycles for
-  the port to decode and queue it (for a write, the later of the request
-  and its last data beat, and for an AXI read, the AR handshake)
 * the last response beat of every earlier transaction of the same
   requester
 * for a cluster, 46 cycles after the last response beat of its second most
@@ -269,11 +353,11 @@ these cycles:
   response (waiting for CompAck, a back-invalidation or a DRAM read whose
   data a snoop already supplied)
 
-The count ends at the last response beat at the pins. The testbench keeps
-``io_r_ready_i`` and ``io_b_ready_i`` high and grants the clusters enough
-response and data credits. A transaction measured this way has a latency of
-at most ``L(r)``, because the start is never before its eligibility. ``E``
-and the 46-cycle retire allowance are design targets like the terms above.
+The testbench keeps ``io_r_ready_i`` and ``io_b_ready_i`` high and grants
+the clusters enough response and data credits. A transaction measured this
+way has a latency of at most ``L(r)``, because the start is never before its
+eligibility. The 46-cycle retire allowance is a design figure like the terms
+above.
 
 Measured results
 ----------------
@@ -294,30 +378,30 @@ catch large regressions. They do not replace the derivation.
    * - ``test_latency_random``
      - clusters 0, 1, 2, 3
      - 77, 92, 95, 90
-     - 377
+     - 383
    * - ``test_dr11_table_swap``
      - cluster 0 across the swap
      - 105
-     - 433
+     - 439
    * - ``test_pool_random``
      - pool AXI ports 0 to 6
      - 123
-     - 544
+     - 558
    * - ``test_pool_random``
      - pool AXI port 7
      - 181
-     - 608
+     - 622
 
 The pool bounds follow the same formula with no back-invalidation term and
 no maintenance term (the engine is in no host mask in that test), seven
-other ports that can reach a line (``P`` = 7), and a slot wait of 64 cycles,
-or 128 for port 7, whose fourth slot goes to maintenance in the pool reset
+other ports that can reach a line (``P`` = 7), and a slot wait of 63 cycles,
+or 127 for port 7, whose fourth slot goes to maintenance in the pool reset
 table.
 
-One term has been timed alone. For a read that misses the SLC with nothing
-else in flight, the tracker issues the DRAM read 4 cycles after lookup and
-sends the last beat 6 cycles after the last DRAM beat, which at the 40-cycle
-DRAM limit gives 50 cycles from lookup, against ``S`` = 51. The tracker
-sends read data once the whole line is in, which costs about 3 cycles over
-forwarding beat by beat.
-
+The term checks give the largest terms seen. In ``test_latency_worst_case``
+(snoops answered in the contract's last cycle, DRAM reads at exactly 40
+cycles, CompAck at exactly 8) a ReadUnique reaches ``S`` = 49 and ``H`` =
+61, against 51 and 63. In ``test_pool_random_seed2``, where the AXI ports
+saturate, an AXI read of the pool build reaches ``S`` = 53, over its
+figure of 51. That run waits for shared resources as in the open rows
+above, and the test fails on the ``TermS`` assertion.
