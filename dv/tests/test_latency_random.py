@@ -12,7 +12,7 @@ from lib.traffic import ClusterTraffic, IoTraffic
 
 # Latency bound section, reset table: a cluster on a time-critical region
 # of the four clusters and the maintenance engine
-CLUSTER_BOUND = 377
+CLUSTER_BOUND = 383
 REQUIRED_BOUND = 384
 MAINTENANCE = 1 << 8
 
@@ -61,6 +61,7 @@ async def test_latency_random(dut):
     env = await start(dut, regions=regions(), seed=41, watchdog=TRAFFIC_CYCLES + 40_000)
     env.track_model = False
     checker = LatencyChecker(env)
+    await checker.program_bounds(env.model.regions)
     clusters, ports = await run_latency(env, 41, TRAFFIC_CYCLES, io_workers=SATURATING_WORKERS)
 
     rows = env.report_latency()
@@ -74,5 +75,6 @@ async def test_latency_random(dut):
     env.log.info(f"cluster requests {[traffic.requests for traffic in clusters]}, "
                  f"AXI bursts {[traffic.done for traffic in ports]}, rows {rows}")
     checker.check(minimum=50)
+    await checker.check_monitors()
 
     await final_image(env, sample=256, rng=random.Random(41))

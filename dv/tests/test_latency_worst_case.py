@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge, Timer
 
 from lib.cluster_agent import SNOOP_CONTRACT, SnoopPlan
 from lib.latency import LatencyChecker, line_bound, reset_table
-from lib.registers import CLUSTERS, IO_PORTS, STATUS, RegionSetting
+from lib.registers import CLUSTERS, IO_PORTS, MAX_LATENCY, STATUS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
     final_image, shared_line, start
 from lib.traffic import IoTraffic
@@ -152,6 +152,7 @@ async def test_latency_worst_case(dut):
         agent.compack_hook = lambda agent, txn: COMPACK_CONTRACT if txn.line == chain_line else None
     env.dram.exact_lines.add(chain_line)
     reads_before = len(env.dram.exact_latencies)
+    await env.regs.write(MAX_LATENCY, 0)
 
     plan = [(first + EVICTING_REQUEST, MEASURED, Req.READ_SHARED, evicting),
             (first + MEASURED_REQUEST, MEASURED, Req.READ_UNIQUE, chain_line)]
@@ -209,9 +210,15 @@ async def test_latency_worst_case(dut):
     pin_log(env, f"cluster {MEASURED}", measured)
     env.log.info(f"  gaps between the chain's last response beats: "
                  f"{[later - earlier for earlier, later in zip(ends, ends[1:])]}")
-    env.log.info(f"worst case: measured {latency} cycles, bound {bound}, required at most {REQUIRED_BOUND}")
-    if latency > bound:
-        env.fail(f"cluster {MEASURED} took {latency} cycles, over its bound of {bound}")
+    # The measured request cannot be eligible before the first cycle after
+    # its slot started, because the evicting request is ahead of it in the port
+    monitored = await env.regs.read(MAX_LATENCY)
+    env.log.info(f"worst case: measured {monitored} cycles (MAX_LATENCY), {latency} from the first cycle after "
+                 f"the slot start, bound {bound}, required at most {REQUIRED_BOUND}")
+    if not latency - 2 <= monitored <= latency:
+        env.fail(f"MAX_LATENCY[{MEASURED}] is {monitored}, the pins allow {latency - 2} to {latency}")
+    if monitored > bound:
+        env.fail(f"cluster {MEASURED} took {monitored} cycles, over its bound of {bound}")
 
     checker.check(minimum=1)
     await final_image(env, sample=64, rng=random.Random(58))

@@ -23,6 +23,7 @@ async def test_mixed_random(dut):
     env = await start(dut, seed=89, watchdog=CYCLES + 40_000)
     env.track_model = False
     checker = LatencyChecker(env)
+    await checker.program_bounds(env.model.regions)
     lines = [shared_line(500 + index) for index in range(12)]
     env.watch_lines(lines)
     end = env.cycle + CYCLES
@@ -40,4 +41,5 @@ async def test_mixed_random(dut):
     if min(traffic.requests for traffic in clusters) < 50 or min(traffic.done for traffic in ports) < 50:
         env.fail("too little traffic")
     checker.check(minimum=50)
+    await checker.check_monitors()
     await final_image(env, rng=random.Random(env.seed))

@@ -6,7 +6,8 @@ from lib.pool_env import BEST_EFFORT_BASE, LOCKED, LOCKED_BASE, LOCKED_LIMIT, NO
     ONE_WAY_BASE, PORT_HOSTS, SHARED_BASE, SWEEP_BASE, UNMAPPED_BASE, UPPER_WAYS_BASE, PoolEnv, expect_equal, \
     line_at, pool_regions, private_line
 from lib.pool_traffic import PoolTraffic
-from lib.registers import LOCKED_WAYS, RegionSetting
+from lib.registers import BACK_INVALS, BOUND, FILTER_HITS, LOCKED_WAYS, MAX_LATENCY, MONITOR_STRIDE, OVER_COUNT, \
+    SNOOP_LOG, SNOOPS_SENT, RegionSetting
 from model.encodings import LINE_BYTES, AxiResp, address_of, initial_line, line_of, merge
 
 SLC_KIB = 32
@@ -106,6 +107,26 @@ async def check_ways(env):
         await env.ports[0].read_burst(address_of(line), LINE_BYTES)
 
 
+async def check_monitors(env, since):
+    """MAX_LATENCY of each port stays within its bound and within the upper
+    limit the pins give (eligible at least a cycle after AR or the last W
+    beat, done at least a cycle before the last R beat or B), and OVER_COUNT
+    stays zero with the bounds programmed. The filter and snoop monitors
+    stay zero, as this build has neither."""
+    for port, bound in enumerate(env.bounds()):
+        done = [transfer for transfer in env.monitor.transfers[port] if transfer.address_cycle >= since
+                and transfer.end_cycle is not None and transfer.complete_cycle is not None]
+        upper = max(transfer.end_cycle - 2 - transfer.complete_cycle for transfer in done)
+        value = await env.regs.read(MAX_LATENCY + MONITOR_STRIDE * port)
+        env.log.info(f"MAX_LATENCY[{port}] = {value}, pins allow up to {upper}, bound {bound}")
+        if not 0 < value <= min(upper, bound):
+            env.fail(f"MAX_LATENCY[{port}] is {value}, the pins allow up to {upper} and the bound is {bound}")
+        expect_equal(env, f"OVER_COUNT[{port}]", await env.regs.read(OVER_COUNT + MONITOR_STRIDE * port), 0)
+    for name, address in (("FILTER_HITS", FILTER_HITS), ("SNOOPS_SENT", SNOOPS_SENT), ("BACK_INVALS", BACK_INVALS),
+                          ("SNOOP_LOG", SNOOP_LOG)):
+        expect_equal(env, f"{name} without a filter", await env.regs.read(address), 0)
+
+
 def locked_region(way_mask):
     return RegionSetting(10, LOCKED_BASE, LOCKED_LIMIT, PORT_HOSTS, time_critical=True, way_mask=way_mask)
 
@@ -127,10 +148,14 @@ async def test_pool_random(dut):
     # R and B always ready, as the latency bound is measured
     for port in env.ports:
         port.quiet()
+    for port, bound in enumerate(env.bounds()):
+        for offset, value in ((BOUND, bound), (MAX_LATENCY, 0), (OVER_COUNT, 0)):
+            await env.regs.write(offset + MONITOR_STRIDE * port, value)
     since = env.cycle
     traffic = await run_traffic(env, 203, LATENCY_CYCLES, workers=16)
     env.log.info(f"latency phase: {[agent.done for agent in traffic]} bursts per port")
     rows = env.check_latency(since)
+    await check_monitors(env, since)
     for port, count, *_ in rows:
         if count < 100:
             env.fail(f"io{port} finished only {count} transactions in the latency phase")

@@ -13,9 +13,9 @@ from model.encodings import (
 from .registers import BOUND, MAX_LATENCY, OVER_COUNT
 
 # Terms of the bound in cycles (latency bound section, Terms)
-ADMISSION = 2
+ADMISSION = 3
 SERVICE = 51
-HOLD = 61
+HOLD = 63
 MAINTENANCE_HOLD = 40
 BACK_INVALIDATION = 37
 
@@ -25,9 +25,11 @@ PORT_DECODE = 2
 RETIRE_ALLOWANCE = 46
 
 # Measured latency (interface specification): a request on the pins in cycle
-# t is eligible in t + 3 at the earliest, and the last response beat is on
-# the pins one cycle after the monitor's end
+# t is eligible in t + 3 at the earliest, or two cycles after its last
+# write-back data beat, and the last response beat is on the pins one cycle
+# after the monitor's end
 CLUSTER_ELIGIBLE = 3
+WRITE_DATA_ELIGIBLE = 2
 AXI_ELIGIBLE = 1
 PIN_DELAY = 1
 
@@ -41,12 +43,13 @@ def reset_table():
 
 
 def slot_wait(table, requester):
-    """W(r): the longest gap between the starts of two owned slots, wrapping."""
+    """W(r): from one cycle after the start of an owned slot to the start of
+    the next, over the longest gap, wrapping."""
     owned = [slot for slot, owner in enumerate(table) if owner == requester]
     if not owned:
         return None
     gaps = [(owned[(index + 1) % len(owned)] - slot) % NUM_SLOTS or NUM_SLOTS for index, slot in enumerate(owned)]
-    return SLOT_CYCLES * max(gaps)
+    return SLOT_CYCLES * max(gaps) - 1
 
 
 def region_terms(requester, region):
@@ -241,8 +244,8 @@ class LatencyChecker:
     def cluster_rows(self, since):
         """The monitor counts from eligibility to one cycle before the last
         response beat is on the pins. Eligibility is never before t + 3 for a
-        request on the pins in cycle t, or its last write data beat, which
-        gives the upper limit. For the pin latency we also wait for the
+        request on the pins in cycle t, or t_d + 2 for its last write data
+        beat, which gives the upper limit. For the pin latency we also wait for the
         credits, for the older request to leave the port, and for one of the
         two reserved entries, which an entry frees at most 46 cycles after
         its last response beat."""
@@ -254,7 +257,7 @@ class LatencyChecker:
                     continue
                 earliest = txn.issue_cycle + CLUSTER_ELIGIBLE
                 if txn.data_done_cycle is not None:
-                    earliest = max(earliest, txn.data_done_cycle + CLUSTER_ELIGIBLE)
+                    earliest = max(earliest, txn.data_done_cycle + WRITE_DATA_ELIGIBLE)
                 start = earliest
                 if txn.reserve_cycle is not None:
                     start = max(start, txn.reserve_cycle + CLUSTER_ELIGIBLE)

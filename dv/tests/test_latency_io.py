@@ -1,0 +1,49 @@
+"""Random IO-coherent traffic with partial writes that reach DRAM, measured against the latency bounds."""
+
+import random
+
+import cocotb
+
+from lib.latency import LatencyChecker
+from lib.registers import ALL_REQUESTERS, RegionSetting
+from lib.steps import SHARED_BASE, SHARED_LIMIT, final_image, shared_line, start
+from lib.traffic import ClusterTraffic, IoTraffic
+
+CYCLES = 12_000
+LINES = 24
+SATURATING_WORKERS = 16
+
+
+def regions():
+    """A shareable time-critical region of every requester that fills no
+    SLC way, so that partial AXI writes go to the memory write queue with
+    their strobes and later reads of the line meet them there."""
+    return [RegionSetting(0, SHARED_BASE, SHARED_LIMIT, ALL_REQUESTERS, shareable=True, time_critical=True,
+                          way_mask=0)]
+
+
+@cocotb.test()
+async def test_latency_io(dut):
+    """Every AXI port keeps 16 snoopable reads and writes outstanding, half
+    of the writes partial, on lines that the clusters also read, upgrade
+    and write back at a slower rate. Every requester stays within the bound
+    of the lines it used, at the pins and in MAX_LATENCY."""
+    env = await start(dut, regions=regions(), seed=56, watchdog=CYCLES + 40_000)
+    env.track_model = False
+    checker = LatencyChecker(env)
+    await checker.program_bounds(env.model.regions)
+    lines = [shared_line(2000 + index) for index in range(LINES)]
+    env.watch_lines(lines)
+    end = env.cycle + CYCLES
+    clusters = [ClusterTraffic(env, cluster, lines, 560 + cluster, gap=(10, 60)) for cluster in range(4)]
+    ports = [IoTraffic(env, port, lines, 565 + port, workers=SATURATING_WORKERS, snoop=True, partial=True,
+                       shared=True) for port in range(4)]
+    tasks = [cocotb.start_soon(agent.run(end)) for agent in clusters + ports]
+    for task in tasks:
+        await task
+    env.log.info(f"cluster requests {[traffic.requests for traffic in clusters]}, "
+                 f"AXI bursts {[traffic.done for traffic in ports]}, DRAM {env.dram.reads_done} reads and "
+                 f"{env.dram.writes_done} writes")
+    checker.check(minimum=50)
+    await checker.check_monitors()
+    await final_image(env, rng=random.Random(env.seed))
