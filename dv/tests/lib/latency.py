@@ -21,7 +21,7 @@ BACK_INVALIDATION = 37
 
 # Measuring at the pins (latency bound section): the port's decode time and
 # how long an entry may stay busy after its last response beat
-PORT_DECODE = 2
+PORT_DECODE = 3
 RETIRE_ALLOWANCE = 46
 
 # Measured latency (interface specification): a request on the pins in cycle
