@@ -22,11 +22,11 @@ PORT_HOSTS = 0x0FF
 ACTIVITY_BITS = 5
 
 # Latency bound terms, in cycles
-ADMISSION = 2
+ADMISSION = 3
 SERVICE = 51
-HOLD = 61
+HOLD = 63
 MAINTENANCE_HOLD = 40
-PORT_DECODE = 2
+PORT_DECODE = 3
 RETIRE_ALLOWANCE = 46
 
 # Address map of the pool tests
@@ -90,12 +90,13 @@ def pool_regions():
 
 
 def slot_wait(table, requester):
-    """Longest gap between the starts of two slots the requester owns, wrapping."""
+    """From one cycle after the start of an owned slot to the start of the
+    next, over the longest gap, wrapping."""
     owned = [slot for slot, owner in enumerate(table) if owner == requester]
     if not owned:
         return None
     gaps = [(owned[(index + 1) % len(owned)] - slot) % NUM_SLOTS or NUM_SLOTS for index, slot in enumerate(owned)]
-    return SLOT_CYCLES * max(gaps)
+    return SLOT_CYCLES * max(gaps) - 1
 
 
 def latency_bound(requester, regions, table=None):
