@@ -77,7 +77,8 @@ class DramModel:
         self.write_log = []
         self.response_log = []
         # Reads of these lines end exactly at the read limit, and with slowest
-        # set every other read ends as late as the reads ahead of it allow
+        # set every other read and every write response comes as late as the
+        # transfers ahead of it allow
         self.exact_lines = set()
         self.slowest = False
         self.exact_latencies = []
@@ -234,6 +235,8 @@ class DramModel:
         self.write_log.append((cycle, write.line, bytes(old)))
         latest = write.valid_since + self.write_limit - 1 - len(self.responses)
         write.due = self.rng.randint(cycle + 1, max(cycle + 1, latest))
+        if self.slowest:
+            write.due = max(cycle + 1, latest)
         self.responses.append(write)
 
     def drive(self, cycle):

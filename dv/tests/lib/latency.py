@@ -302,13 +302,13 @@ class LatencyChecker:
         since = self.since if since is None else since
         return self.cluster_rows(since) + self.axi_rows(since)
 
-    def check(self, minimum=1):
-        """Fail on any transaction over its bound, or on a requester with
-        fewer than minimum transactions. Returns {requester: (count, worst,
-        bound)} and logs it."""
+    def check(self, minimum=1, requesters=range(NUM_CLUSTERS + NUM_IO_PORTS)):
+        """Fail on any transaction over its bound, or on one of requesters
+        with fewer than minimum transactions. Returns {requester: (count,
+        worst, bound)} and logs it."""
         rows = [row for row in self.rows() if row.latency is not None]
         summary = {}
-        for requester in range(NUM_CLUSTERS + NUM_IO_PORTS):
+        for requester in requesters:
             mine = [row for row in rows if row.requester == requester]
             if len(mine) < minimum:
                 self.env.fail(f"requester {requester}: only {len(mine)} transactions measured")
