@@ -1,6 +1,7 @@
 """Latency monitors, bound registers, event counters and the bound-violation interrupt."""
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
 from lib.latency import CLUSTER_ELIGIBLE, PIN_DELAY, LatencyChecker
 from lib.registers import (
@@ -117,6 +118,70 @@ async def read_at_offset(env, agent, line, offset):
     txn = await agent.run_request(Req.READ_SHARED, line)
     agent.silent_evict(line)
     return idle_latency(txn)
+
+
+class ApbAccesses:
+    """Cycle of the access phase of every APB transfer, in order."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = []
+        self.running = True
+        cocotb.start_soon(self.loop())
+
+    async def loop(self):
+        dut = self.env.dut
+        while self.running:
+            await FallingEdge(self.env.clock)
+            if int(dut.apb_psel.value) and int(dut.apb_penable.value):
+                self.cycles.append(self.env.cycle)
+
+
+async def update_timing(env):
+    """A completion with its last beat on the pins in cycle p (d = p - 1) is
+    seen by reads whose access phase is in d + 2 or later, and survives a
+    clearing write whose access phase is in d + 1 or earlier."""
+    regs = env.regs
+    agent = env.clusters[0]
+    accesses = ApbAccesses(env)
+    seen = set()
+    for trial in range(2 * SLOT_CYCLES):
+        line = shared_line(520 + trial % 2)
+        clear_writes = trial % 2 == 1
+        await quiet(env)
+        await regs.write(monitor(MAX_LATENCY, 0), 0)
+        await env.cycles(trial // 2)
+        txn = agent.request(Req.READ_SHARED, line)
+        samples = []
+        while not txn.answered.is_set() or (not clear_writes and env.cycle < txn.end_cycle + 4):
+            first = len(accesses.cycles)
+            if clear_writes:
+                await regs.write(monitor(MAX_LATENCY, 0), 0)
+                samples.append((accesses.cycles[first], None))
+            else:
+                value = await regs.read(monitor(MAX_LATENCY, 0))
+                samples.append((accesses.cycles[first], value))
+        await txn.finished.wait()
+        agent.silent_evict(line)
+        done = txn.end_cycle - PIN_DELAY
+        latency = idle_latency(txn)
+        if clear_writes:
+            last = samples[-1][0] - done
+            kept = await regs.read(monitor(MAX_LATENCY, 0))
+            expect_equal(env, f"MAX_LATENCY after a clearing write {last} cycles after d", kept,
+                         latency if last <= 1 else 0)
+            seen.add(("write", "kept" if last <= 1 else "cleared"))
+        else:
+            for cycle, value in samples:
+                expect_equal(env, f"MAX_LATENCY read {cycle - done} cycles after d", value,
+                             latency if cycle >= done + 2 else 0)
+                if cycle - done in (1, 2):
+                    seen.add(("read", cycle - done))
+    accesses.running = False
+    env.log.info(f"update timing cases reached: {sorted(seen)}")
+    wanted = {("read", 1), ("read", 2), ("write", "kept"), ("write", "cleared")}
+    if not wanted <= seen:
+        env.fail(f"the update timing cases {sorted(wanted - seen)} were not reached")
 
 
 async def bound_violations(env):
@@ -299,6 +364,7 @@ async def test_monitors(dut):
     checker = LatencyChecker(env)
     await reset_values_and_access(env)
     await exact_latency(env)
+    await update_timing(env)
     await bound_violations(env)
     await event_counters(env, checker)
     env.track_model = False
