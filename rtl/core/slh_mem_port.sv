@@ -385,26 +385,36 @@ module slh_mem_port
     end
   end
 
-  // AR issue, lowest entry first. Once offered, the AR stays on that entry
-  // until it is taken, as AXI requires.
-  logic   ar_pending;
-  entry_t ar_lowest;
-  entry_t ar_entry;
-  logic   ar_held_q;
-  entry_t ar_held_entry_q;
+  // AR issue, round-robin over the waiting entries, so that no read waits
+  // for more than one AR of every other entry. Once offered, the AR stays on
+  // that entry until it is taken, as AXI requires.
+  logic   [NumEntries-1:0] ar_request;
+  logic   [NumEntries-1:0] ar_grant;
+  logic                    ar_pending;
+  entry_t                  ar_next;
+  entry_t                  ar_entry;
+  logic                    ar_held_q;
+  entry_t                  ar_held_entry_q;
 
   always_comb begin
-    ar_pending = 1'b0;
-    ar_lowest  = '0;
-    for (int e = NumEntries - 1; e >= 0; e--) begin
-      if (read_state_q[e] == ReadAddress) begin
-        ar_pending = 1'b1;
-        ar_lowest  = entry_t'(e);
-      end
+    for (int e = 0; e < NumEntries; e++) begin
+      ar_request[e] = read_state_q[e] == ReadAddress;
     end
   end
 
-  assign ar_entry = ar_held_q ? ar_held_entry_q : ar_lowest;
+  slh_rr_arb #(
+      .NUM_REQ(NumEntries)
+  ) u_ar_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ar_request),
+      .advance_i    (dram_ar_valid_o && dram_ar_ready_i),
+      .grant_o      (ar_grant),
+      .grant_index_o(ar_next),
+      .grant_valid_o(ar_pending)
+  );
+
+  assign ar_entry = ar_held_q ? ar_held_entry_q : ar_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -571,6 +581,8 @@ module slh_mem_port
                         (dram_aw_o))
   `SLH_ASSERT(ArStable, dram_ar_valid_o && !dram_ar_ready_i |=> dram_ar_valid_o && $stable
                         (dram_ar_o))
+  `SLH_ASSERT(ArGrantRequested, (ar_grant & ~ar_request) == '0)
+  `SLH_ASSERT(ArHeldStillWaiting, ar_held_q |-> ar_request[ar_held_entry_q])
   `SLH_ASSERT(WStable, dram_w_valid_o && !dram_w_ready_i |=> dram_w_valid_o && $stable(dram_w_o))
 
   // Writes leave in queue order: AW and W only for queued lines, W behind its

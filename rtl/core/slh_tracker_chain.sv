@@ -203,6 +203,16 @@ module slh_tracker_chain
     end
   end
 
+  // Latency term A: an entry that finds no claim on its line is released in
+  // the cycle after its admission reaches the tracker
+  logic adm_clear;
+
+  assign adm_clear = ((adm_hit_own | adm_hit_bi | adm_hit_sv) == '0) &&
+      !(new_bi && (answer_bi_line_i == adm_line_i)) && !(new_sv && (answer_sv_line_i == adm_line_i));
+
+  `SLH_ASSERT(TermA, adm_valid_i && adm_clear |=> released_o[$past(adm_entry_i)])
+  `SLH_COVER(TermAChecked, adm_valid_i && adm_clear)
+
   `SLH_COVER(EntryChained, adm_valid_i && (adm_hit_own != '0))
   `SLH_COVER(EntryBehindBackInval, new_bi && ((bi_hit_own & ~passed_i) != '0))
 
