@@ -31,6 +31,8 @@ TESTS = {
     "rtl/adm/slh_tdma.sv": "test_reclamation",
     "rtl/adm/slh_region.sv": "test_regions",
     "rtl/regs/slh_regs.sv": "test_regions",
+    "rtl/regs/slh_monitor.sv": "test_monitors",
+    "rtl/regs/slh_logs.sv": "test_monitors_logs",
     "rtl/core/slh_coh_table.sv": "lookup_small",
     "rtl/core/slh_filter.sv": "lookup_small",
     "rtl/core/slh_slc_tags.sv": "lookup_small",
@@ -393,9 +395,14 @@ def main():
     parser.add_argument("--add", action="store_true",
                         help="append a later draw to the table, leaving its rows alone")
     parser.add_argument("--list", action="store_true", help="print the pools and stop")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these files, for the rows of a new unit")
     options = parser.parse_args()
 
     candidates = pool()
+    if options.files:
+        candidates = {kind: [row for row in rows if row[0] in options.files]
+                      for kind, rows in candidates.items()}
     if options.list:
         for kind, rows in candidates.items():
             for path, number, old, new in rows:
