@@ -262,13 +262,18 @@ below. A row without a fix is open and listed as a known issue.
        cluster is 383 cycles.
      - ``test_latency_worst_case``
    * - LT-2
-     - The pool build with every AXI port saturated. An AXI read waits for
-       shared resources after release and takes ``S`` = 53 cycles, over its
-       figure of 51.
+     - Every AXI port saturated and every DRAM read at 40 cycles. A
+       cluster ReadShared gets its DRAM data up to 55 cycles after its
+       release, because its AR waits behind reads of lower entries and DRAM
+       read data is held while the write queue serves reads, and takes
+       ``S`` = 59 cycles, over its figure of 51. An AXI read of the pool
+       build takes 53.
      - high
-     - None yet. The arbitration waits after release are not yet inside
-       the figures (Latency bound, Waits after admission).
-     - ``test_pool_random_seed2``
+     - The memory port issues ARs round-robin instead of lowest entry
+       first, which let reads of low entries hold back a high one without
+       limit. The other waits after release are not yet inside the figures
+       (Latency bound, Waits after admission).
+     - ``test_latency_io``, ``test_pool_random_seed2``
    * - LT-3
      - A cluster cleans line L to physical storage with nothing dirty, so a
        write with no strobes is queued behind up to 15 other writes.

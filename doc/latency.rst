@@ -174,11 +174,20 @@ of the arbiters as built (round-robin over every entry), not measurements.
      - Its response waits for its DRAM write response behind every older
        queued write, up to ``Wp``. Nobody else waits, because the line is
        handed on once the copy is queued.
+   * - DRAM read address issue
+     - ``S`` (DRAM read)
+     - The memory port offers one AR at a time, round-robin over the
+       entries with a read to issue, so a read waits for at most one AR of
+       every other entry. Open.
    * - Return path from the write queue
      - ``S`` (DRAM read)
      - A read served from the queue holds DRAM read data for 4 cycles. DRAM
        does not count those cycles against its 40, but the reads behind
-       them wait. Each read that hits the queue adds 4 cycles. Open.
+       them wait. Each read that hits the queue adds 4 cycles. Open. With
+       the AXI ports saturating and every DRAM read at 40 cycles, a cluster
+       ReadShared had its DRAM data up to 55 cycles after its release,
+       against 3 + 46 = 49 in the figures, and reached ``S`` = 59
+       (``test_latency_io``).
    * - Response and data channel of the requester
      - ``S`` (response)
      - One response and one line at a time per port, round-robin over the
@@ -283,7 +292,10 @@ slot 31.
      - 587
 
 The requirement for the first case is at most 384 cycles, which leaves 1
-cycle of margin for the open waits above. For the engine the service term is its own line operation
+cycle of margin for the open waits above. The table leaves out ``Wp``. It
+holds only while nobody issues clean to physical storage to the region,
+because a read that meets the write such an operation queues waits up to
+``Wp`` = 104 cycles more (design review LT-3). For the engine the service term is its own line operation
 (``Hm`` = 40) and no other maintenance operation can be ahead of it. A clean
 to physical storage, from a cluster or from the engine, adds ``Wp`` to the
 bound of its own requester.
@@ -326,6 +338,8 @@ owns slots.
    clusters and AXI ports in a host mask as ``P(r)``.
 3. Add ``Hm`` if the engine is in one of those host masks, and ``B`` if one
    of those regions is shareable.
+4. Add ``Wp`` if any requester that reaches those regions issues clean to
+   physical storage, or if an AXI port can write one of them partially.
 
 Before setting ``SWAP``, software raises each ``BOUND[r]`` to its value
 across the swap. After ``STATUS.swap_pending`` clears, it keeps that value
