@@ -196,7 +196,7 @@ module slh_monitor
   // Requester and event selects, compared rather than indexed so that the
   // unused codes of the offset fields select nothing
   logic [NumRequesters-1:0] requester_select;
-  logic [NumEvents-1:0]     event_select;
+  logic [    NumEvents-1:0] event_select;
 
   always_comb begin
     for (int r = 0; r < NumRequesters; r++) begin
