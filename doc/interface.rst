@@ -1417,11 +1417,22 @@ At the cluster pins both ends can be seen.
 For example, a ReadShared on the pins in cycle 100 of an idle home, whose
 last data beat is on the pins in cycle 180, is measured as 180 - 1 - 103 =
 76 cycles. Under other conditions ``e`` is later than ``t + 3``, so ``d - 1 -
-(t + 3)`` is an upper limit of the measured latency. For an AXI piece the
-port takes at least one cycle from the AR handshake, or from the last W beat
-of the piece, to eligibility, and at least one cycle from ``d`` to the last
-R beat or the B of the piece on the pins. Latencies are counted modulo
-65536.
+(t + 3)`` is an upper limit of the measured latency.
+
+At an AXI port, for the single-line bursts of this release:
+
+* A read whose AR handshake is in cycle ``t`` is eligible in cycle
+  ``t + 2``, and a write whose last W beat is accepted in cycle ``t`` is
+  eligible in cycle ``t + 2``, when the port holds no older transaction
+  and the port's reserved tracker entry is free. Otherwise eligibility is
+  later.
+* With ``io_r_ready_i`` and ``io_b_ready_i`` high and nothing else to send
+  on the port, the last R beat is on the pins in cycle ``d + 6`` and the B
+  in cycle ``d + 2``. Otherwise they are later.
+
+For example, an AR handshake in cycle 1 of an idle home whose last R beat
+is on the pins in cycle 52 is measured as 52 - 6 - 3 = 43 cycles.
+Latencies are counted modulo 65536.
 
 Monitors
 ~~~~~~~~

@@ -353,9 +353,12 @@ Measuring at the pins
 
 The monitors measure from eligibility to the cycle the last response beat
 leaves the home, as the interface specification defines (Measured latency).
-A testbench can bound each transaction from the pins. The start is never
-before the request is complete at the port plus 3 cycles (2 after the last
-write-back data beat), and the end is the last response beat on the pins.
+A testbench can bound each transaction from the pins, with the cycle
+offsets of the interface specification (Measured latency). The start is
+never before the request is complete at the port plus 3 cycles for a
+cluster request, 2 after the last write-back data beat, and 2 after an AXI
+AR handshake or last W beat. The end is the last response beat on the
+pins.
 For a stricter start the latency tests also take the latest of these
 cycles:
 
