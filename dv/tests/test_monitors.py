@@ -8,7 +8,7 @@ from lib.registers import (
     BACK_INVALS, BOUND, FILTER_HITS, IDLE_SLOTS, IRQ_BOUND_VIOLATION, IRQ_ENABLE, IRQ_STATUS, MAX_LATENCY,
     MONITOR_STRIDE, OVER_COUNT, RECLAIMED_SLOTS, SNOOPS_SENT,
 )
-from lib.setstress import FILTER_SETS
+from lib.setstress import FILTER_SETS, back_invalidation_rounds
 from lib.steps import best_effort_line, cluster_step, expect_equal, final_image, io_read_step, shared_line, start
 from lib.traffic import ClusterTraffic, IoTraffic
 from test_latency_worst_case import at_cycle
@@ -310,9 +310,11 @@ async def event_counters(env, checker):
 
 
 async def traffic_against_pins(env, checker):
-    """Random traffic with the software bounds programmed. Every MAX_LATENCY
-    agrees with the pins, no transaction is over its bound, and a bound of
-    one cycle on the AXI ports counts every one of their transactions."""
+    """Random traffic with the software bounds programmed, some of it on an
+    overfull filter set. Every MAX_LATENCY agrees with the pins, no
+    transaction is over its bound, SNOOPS_SENT and BACK_INVALS match the
+    snoops at the pins, and a bound of one cycle on the AXI ports counts
+    every one of their transactions."""
     regs = env.regs
     await quiet(env)
     await checker.program_bounds(env.model.regions)
@@ -320,7 +322,11 @@ async def traffic_against_pins(env, checker):
         await regs.write(monitor(MAX_LATENCY, requester), 0)
         await regs.write(monitor(OVER_COUNT, requester), 0)
     checker.start()
-    lines = [shared_line(1200 + index) for index in range(16)]
+    await regs.write(SNOOPS_SENT, 0)
+    await regs.write(BACK_INVALS, 0)
+    since = env.cycle
+    lines = [shared_line(1200 + index) for index in range(8)]
+    lines += [shared_line(1300 + FILTER_SETS * index) for index in range(10)]
     end = env.cycle + TRAFFIC_CYCLES
     agents = [ClusterTraffic(env, cluster, lines, 630 + cluster) for cluster in range(NUM_CLUSTERS)]
     agents += [IoTraffic(env, port, [best_effort_line(64 * port + index) for index in range(32)], 640 + port,
@@ -331,6 +337,13 @@ async def traffic_against_pins(env, checker):
     await quiet(env)
     checker.check()
     await checker.check_monitors()
+    snoops = env.snoops_between(since)
+    rounds = back_invalidation_rounds([(cluster, snoop) for cluster, snoop in snoops if snoop.snoop_id & 1])
+    env.log.info(f"random traffic: {len(snoops)} snoops, {len(rounds)} back-invalidations")
+    if not rounds:
+        env.fail("the random traffic made no back-invalidation")
+    expect_equal(env, "SNOOPS_SENT after random traffic", await regs.read(SNOOPS_SENT), len(snoops))
+    expect_equal(env, "BACK_INVALS after random traffic", await regs.read(BACK_INVALS), len(rounds))
 
     # Every AXI transaction over a bound of one, while software keeps clearing the interrupt
     for port in range(NUM_IO_PORTS):
