@@ -3,13 +3,14 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from lib.latency import CLUSTER_ELIGIBLE, PIN_DELAY, LatencyChecker
+from lib.latency import AXI_ELIGIBLE, AXI_PIN_DELAY, CLUSTER_ELIGIBLE, PIN_DELAY, LatencyChecker
 from lib.registers import (
     BACK_INVALS, BOUND, FILTER_HITS, IDLE_SLOTS, IRQ_BOUND_VIOLATION, IRQ_ENABLE, IRQ_STATUS, MAX_LATENCY,
     MONITOR_STRIDE, OVER_COUNT, RECLAIMED_SLOTS, SNOOPS_SENT,
 )
 from lib.setstress import FILTER_SETS, back_invalidation_rounds
-from lib.steps import best_effort_line, cluster_step, expect_equal, final_image, io_read_step, shared_line, start
+from lib.steps import best_effort_line, cluster_step, expect_equal, final_image, io_read_step, io_write_step, \
+    shared_line, start
 from lib.traffic import ClusterTraffic, IoTraffic
 from test_latency_worst_case import at_cycle
 from model.encodings import (
@@ -73,9 +74,9 @@ async def reset_values_and_access(env):
         await regs.write(address, 0, error=True)
 
 
-async def exact_latency(env):
-    """On an idle home the monitor's latency of a cluster request is known
-    from the pins. MAX_LATENCY keeps the largest, and a write clears it."""
+async def exact_latency(env, checker):
+    """On an idle home the monitor's latency of a request is known from the
+    pins. MAX_LATENCY keeps the largest, and a write clears it."""
     regs = env.regs
     for cluster in range(NUM_CLUSTERS):
         agent = env.clusters[cluster]
@@ -97,16 +98,22 @@ async def exact_latency(env):
                      idle_latency(txn))
         agent.silent_evict(shared_line(64 * cluster + 8))
 
-    # An AXI read: eligible at least a cycle after AR, done at least a cycle before the last R beat
+    # An AXI read or write on an idle port: eligible two cycles after AR or
+    # the last W beat, last R beat 6 cycles and B 2 cycles after the end
     for port in range(NUM_IO_PORTS):
         requester = FIRST_IO_REQUESTER + port
-        await regs.write(monitor(MAX_LATENCY, requester), 0)
-        await quiet(env)
-        start = env.cycle
-        await io_read_step(env, port, address_of(shared_line(300 + port)), LINE_BYTES)
-        value = await regs.read(monitor(MAX_LATENCY, requester))
-        if not 0 < value <= env.cycle - start:
-            env.fail(f"MAX_LATENCY[{requester}] is {value} after a read that took {env.cycle - start} cycles")
+        for kind in ("read", "write"):
+            await regs.write(monitor(MAX_LATENCY, requester), 0)
+            await quiet(env)
+            address = address_of(shared_line(300 + port))
+            if kind == "read":
+                await io_read_step(env, port, address, LINE_BYTES)
+            else:
+                await io_write_step(env, port, address, tagged_line(0x44, port, shared_line(300 + port)))
+            access = checker.ports[port].accesses[-1]
+            expected = access.end_cycle - AXI_PIN_DELAY[kind] - (access.complete_cycle + AXI_ELIGIBLE)
+            expect_equal(env, f"MAX_LATENCY[{requester}] after an AXI {kind} alone",
+                         await regs.read(monitor(MAX_LATENCY, requester)), expected)
 
 
 async def read_at_offset(env, agent, line, offset):
@@ -376,7 +383,7 @@ async def test_monitors(dut):
     env = await start(dut, seed=61, watchdog=200_000)
     checker = LatencyChecker(env)
     await reset_values_and_access(env)
-    await exact_latency(env)
+    await exact_latency(env, checker)
     await update_timing(env)
     await bound_violations(env)
     await event_counters(env, checker)

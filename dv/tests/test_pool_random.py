@@ -2,6 +2,7 @@
 
 import cocotb
 
+from lib.latency import AXI_ELIGIBLE, AXI_PIN_DELAY
 from lib.pool_env import BEST_EFFORT_BASE, LOCKED, LOCKED_BASE, LOCKED_LIMIT, NO_FILL_BASE, NUM_PORTS, \
     ONE_WAY_BASE, PORT_HOSTS, SHARED_BASE, SWEEP_BASE, UNMAPPED_BASE, UPPER_WAYS_BASE, PoolEnv, expect_equal, \
     line_at, pool_regions, private_line
@@ -109,14 +110,15 @@ async def check_ways(env):
 
 async def check_monitors(env, since):
     """MAX_LATENCY of each port stays within its bound and within the upper
-    limit the pins give (eligible at least a cycle after AR or the last W
-    beat, done at least a cycle before the last R beat or B), and OVER_COUNT
+    limit the pins give (eligible at least two cycles after AR or the last W
+    beat, done at least 6 cycles before the last R beat or 2 before B), and OVER_COUNT
     stays zero with the bounds programmed. The filter and snoop monitors
     stay zero, as this build has neither."""
     for port, bound in enumerate(env.bounds()):
         done = [transfer for transfer in env.monitor.transfers[port] if transfer.address_cycle >= since
                 and transfer.end_cycle is not None and transfer.complete_cycle is not None]
-        upper = max(transfer.end_cycle - 2 - transfer.complete_cycle for transfer in done)
+        upper = max(transfer.end_cycle - AXI_PIN_DELAY[transfer.kind] - (transfer.complete_cycle + AXI_ELIGIBLE)
+                    for transfer in done)
         value = await env.regs.read(MAX_LATENCY + MONITOR_STRIDE * port)
         env.log.info(f"MAX_LATENCY[{port}] = {value}, pins allow up to {upper}, bound {bound}")
         if not 0 < value <= min(upper, bound):

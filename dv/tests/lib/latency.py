@@ -21,7 +21,7 @@ BACK_INVALIDATION = 37
 
 # Measuring at the pins (latency bound section): the port's decode time and
 # how long an entry may stay busy after its last response beat
-PORT_DECODE = 3
+PORT_DECODE = 2
 RETIRE_ALLOWANCE = 46
 
 # Measured latency (interface specification): a request on the pins in cycle
@@ -30,8 +30,13 @@ RETIRE_ALLOWANCE = 46
 # after the monitor's end
 CLUSTER_ELIGIBLE = 3
 WRITE_DATA_ELIGIBLE = 2
-AXI_ELIGIBLE = 1
 PIN_DELAY = 1
+
+# An AXI piece is eligible two cycles after its AR handshake or last W beat
+# at the earliest, and its last R beat or B is on the pins at least 6 or 2
+# cycles after the monitor's end
+AXI_ELIGIBLE = 2
+AXI_PIN_DELAY = {"read": 6, "write": 2}
 
 ADMISSION_SLACK = 2
 COUNTER_LIMIT = 0xFFFF
@@ -292,7 +297,7 @@ class LatencyChecker:
                 latest_end = access.end_cycle if latest_end is None else max(latest_end, access.end_cycle)
                 if access.end_cycle < since:
                     continue
-                upper = access.end_cycle - PIN_DELAY - (access.complete_cycle + AXI_ELIGIBLE)
+                upper = access.end_cycle - AXI_PIN_DELAY[access.kind] - (access.complete_cycle + AXI_ELIGIBLE)
                 latency = access.end_cycle - start if start <= access.end_cycle else None
                 rows.append(Measured(requester, f"{access.kind} ID {access.ident} of {access.line:#x}", access.line,
                                      latency, upper, self.bound_of(requester, access.line), access.end_cycle))
