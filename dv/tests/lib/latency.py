@@ -38,8 +38,8 @@ PIN_DELAY = 1
 AXI_ELIGIBLE = 2
 AXI_PIN_DELAY = {"read": 6, "write": 2}
 
+# Unseen delay from a request credit pulse to the next request's eligibility
 ADMISSION_SLACK = 2
-COUNTER_LIMIT = 0xFFFF
 OTHER_REQUESTERS = (1 << (NUM_CLUSTERS + NUM_IO_PORTS)) - 1
 
 
@@ -108,10 +108,10 @@ class Access:
 
 @dataclass
 class Measured:
-    """One transaction of one requester: the pin latency that is never
-    above the monitor's (start never before eligibility, None where the pins
-    cannot place a start before the end), the upper limit of the monitor's
-    value, and the bound of its line."""
+    """One transaction of one requester: the pin latency (start never
+    before eligibility, None where the pins cannot place a start before the
+    end), the upper limit of the monitor's value, and the bound of its
+    line."""
     requester: int
     what: str
     line: int
