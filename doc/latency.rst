@@ -172,8 +172,9 @@ of the arbiters as built (round-robin over every entry), not measurements.
    * - Write queue ahead of a clean to physical storage
      - ``Wp``, for its own requester
      - Its response waits for its DRAM write response behind every older
-       queued write, up to ``Wp``. Nobody else waits, because the line is
-       handed on once the copy is queued.
+       queued write, up to ``Wp``, and its service is checked against
+       ``S + Wp``. Nobody else waits for it, because the line is handed on
+       once the copy is queued.
    * - DRAM read address issue
      - ``S`` (DRAM read)
      - The memory port offers one AR at a time, round-robin over the

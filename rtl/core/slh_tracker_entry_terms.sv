@@ -139,19 +139,25 @@ module slh_tracker_entry_terms
   end
 
   // A clean to physical storage answers after its DRAM write response, which
-  // has its own term
+  // adds its own term Wp
   logic service_checked;
+  logic persist_checked;
   logic hold_checked;
 
   assign service_checked = service_open_q && !broken_q && !maintenance && (op_i != OpCleanPhysical);
+  assign persist_checked = service_open_q && !broken_q && !maintenance && (op_i == OpCleanPhysical);
   assign hold_checked = hold_open_q && !broken_q;
 
   `SLH_ASSERT(TermS, service_checked && last_response_i |-> service_q + 1 <= limit_s)
+  `SLH_ASSERT(
+      TermSWp,
+      persist_checked && last_response_i |-> service_q + 1 <= limit_s + count_t'(PersistWaitCycles))
   // A successor on the line is released in the first cycle without the
   // claim, so the hold terms run to that cycle
   `SLH_ASSERT(TermH, hold_checked && !maintenance && !own_claim_i |-> hold_q + 1 <= limit_h)
   `SLH_ASSERT(TermHm, hold_checked && maintenance && !own_claim_i |-> hold_q + 1 <= limit_hm)
   `SLH_ASSERT(TermB, bi_open_q && !bi_broken_q && !bi_claim_i |-> bi_q + 1 <= limit_b)
+  `SLH_COVER(TermSWpEnds, persist_checked && last_response_i)
   `SLH_COVER(TermSEnds, service_checked && last_response_i)
   `SLH_COVER(TermBEnds, bi_open_q && !bi_claim_i)
 `endif
