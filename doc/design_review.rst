@@ -282,4 +282,4 @@ below. A row without a fix is open and listed as a known issue.
      - high
      - None yet. The wait is its own term ``Wp``, which the reset case of
        a cluster cannot absorb.
-     - none yet
+     - ``test_latency_clean_physical``
