@@ -283,3 +283,125 @@ below. A row without a fix is open and listed as a known issue.
      - None yet. The wait is its own term ``Wp``, which the reset case of
        a cluster cannot absorb.
      - ``test_latency_clean_physical``
+
+Review of the changed latency plan
+----------------------------------
+
+The term checks led to a changed plan for the latency bound: the exact
+terms above, round-robin DRAM read address issue, and proposals for the
+memory port (a no-strobe write as a barrier, a merge of queued partial
+writes over a DRAM read, a second write ID for clean to physical storage)
+and for time-critical priority on the shared ports. A reviewer who had no
+part in it worked cases through the plan without reading the RTL. Only the
+round-robin address issue is built. The proposals stay open until the plan
+is revised, so most rows below have no fix and no test yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 9 29 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV2-1
+     - The engine cleans line L to physical storage while a cluster holds
+       it UD. After the lookup, the snoop round and the SLC write (40), the
+       SLC line must still be read back for the write queue, so ``Hm`` is
+       at least 43 and the reset case of a cluster at least 386.
+     - high
+     - None yet. Proposed: write the snoop line into the SLC and the write
+       queue from the tracker's buffer in the same cycles.
+     - none yet (no maintenance engine)
+   * - RV2-2
+     - L is evicted from the SLC in cycle c, and a clean to physical
+       storage of L looks up in c+1, finds nothing dirty and queues its
+       write before the victim data reaches the queue, so it completes
+       while DRAM holds old data.
+     - high
+     - None needed in the RTL as built. The clean is retried by the lookup
+       and waits behind the victim claim, and a write of a line waits while
+       a victim of that line is on its way from the SLC, so the two reach
+       DRAM in age order. A barrier must keep the same rule.
+     - none yet
+   * - RV2-3
+     - A barrier completes after an older write of its line got SLVERR, so
+       the clean to physical storage is answered without error.
+     - medium
+     - Proposal only: the barrier keeps an error flag set by older writes.
+     - none yet
+   * - RV2-4
+     - A barrier behind 15 queued writes waits 100 cycles, so a cluster
+       that cleans to physical storage stays near 383 + 100, also with a
+       second write ID, and AXI has no write interleaving across IDs.
+     - high
+     - None yet. Proposed: a barrier waits only for older writes of its
+       own line, and a persist takes over an unissued victim of its line.
+     - ``test_latency_clean_physical``
+   * - RV2-5
+     - A merge read holds a partial write's AW for up to 40 cycles, and the
+       in-order queue then backs up by about 10 lines under the slot
+       budget and overflows its 16 lines.
+     - high
+     - Proposal only: let AW issue pass the writes of a line with a read in
+       flight and match B responses in issue order.
+     - none yet
+   * - RV2-6
+     - Two reads that need the single merge buffer in adjacent cycles. The
+       second waits up to 46 cycles plus the merge, far over ``S``.
+     - medium
+     - Proposal only: merge in the tracker entry's own line buffer.
+     - none yet
+   * - RV2-7
+     - A read checks a registered "AW offered" flag in the cycle the AW is
+       first offered, so it issues its AR with a write of the line
+       outstanding, or the AW is withdrawn.
+     - medium
+     - Proposal only: decide AR issue and AW offer for a line from one
+       compare in one cycle.
+     - none yet
+   * - RV2-8
+     - With a second write ID, a persist write of L on ID 1 and a later
+       victim of L on ID 0 reach DRAM in the wrong order.
+     - high
+     - Proposal only: no write of a line on either ID is offered while a
+       write of that line on the other ID is outstanding.
+     - none yet
+   * - RV2-9
+     - A best-effort cluster read evicts a filter entry of a time-critical
+       line, and its back-invalidation runs at best-effort priority, so
+       ``B`` exceeds 37 under time-critical load.
+     - high
+     - Proposal only: every back-invalidation runs at time-critical
+       priority.
+     - none yet
+   * - RV2-10
+     - Time-critical first on the write queue issues a newer write of a
+       line before an older one, so DRAM keeps the older data.
+     - high
+     - Proposal only: the write queue stays in order.
+     - none yet
+   * - RV2-11
+     - An AXI port in the host mask of a time-critical region runs there
+       as time-critical, so a cluster contends with up to 15 entries.
+     - medium
+     - Proposal only: count time-critical entries from the host masks and
+       state the count in each bound.
+     - none yet
+   * - RV2-12
+     - The DRAM contract counts 40 cycles from each read's own ARVALID, so
+       a controller that holds ARREADY low delays every read behind the
+       one offered, whatever the arbiter.
+     - high
+     - None yet. Proposed: an acceptance rule for ARREADY, AWREADY and
+       WREADY in the DRAM contract, and the address issue wait as a term.
+     - none yet
+
+The reviewer also estimated the bound with time-critical priority and
+explicit arbitration terms at about 465 cycles in the reset case of a
+cluster, and found cuts worth 50 to 76 cycles (forwarding read data beat
+by beat, keeping a line's SLC way pinned for a waiting successor, and
+releasing the successor at the last response beat). So the 384-cycle
+target is not expected to hold with the shared ports as built, and the
+plan needs structural changes before the RTL changes.

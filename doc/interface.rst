@@ -1212,7 +1212,8 @@ transaction keeps the attributes of its lookup, and a region written while
 transactions are in flight affects only later admissions. Because a region
 is written in several registers, software disables it while changing it.
 
-The way mask limits the SLC ways a fill of that region may use. Best-effort
+The way mask limits the SLC ways a fill of that region may use. A way mask
+of 0 is legal, and such a region never allocates in the SLC. Best-effort
 regions (time critical = 0) also may not fill the ways in ``LOCKED_WAYS``.
 When no allowed way is free of pending work, the access does not allocate.
 A read then returns without filling, and a write goes to DRAM.
@@ -1462,7 +1463,8 @@ is not zero and ``L > BOUND[r]``, ``OVER_COUNT[r]`` counts one and
        admitted
    * - ``IDLE_SLOTS``
      - every slot whose owner was not eligible at slot start, whether it was
-       reclaimed or stayed empty
+       reclaimed or stayed empty. The slot counter runs from the release of
+       reset, so the slots of the initialization walk count too.
 
 Counters saturate at their largest value and stay there until they are
 cleared. A read returns the value the register held at the start of the
