@@ -69,7 +69,9 @@ Terms
      - One maintenance line operation ahead, when the engine is in the host
        mask. Lookup and snoop round, then the dirty line is written into the
        SLC. SLC-only operations release the line once it is in the write
-       queue.
+       queue. A clean to physical storage also copies the SLC line into the
+       write queue, which takes at least 3 more cycles that the figure does
+       not count yet (design review RV2-1).
      - 3 + 32 + 5 = 40, or 0 if the engine cannot reach the region
    * - ``B``
      - One back-invalidation ahead, from its release to the release of the
