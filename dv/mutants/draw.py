@@ -33,6 +33,8 @@ TESTS = {
     "rtl/adm/slh_tdma.sv": "test_reclamation",
     "rtl/adm/slh_region.sv": "test_regions",
     "rtl/regs/slh_regs.sv": "test_regions",
+    "rtl/regs/slh_monitor.sv": "test_monitors",
+    "rtl/regs/slh_logs.sv": "test_monitors_logs",
     "rtl/core/slh_coh_table.sv": "lookup_small",
     "rtl/core/slh_filter.sv": "lookup_small",
     "rtl/core/slh_slc_tags.sv": "lookup_small",

@@ -56,8 +56,10 @@ module slh_mem_port
     // Error events
     output logic       write_error_o,
     output line_addr_t write_error_line_o,
+    output axi_resp_e  write_error_resp_o,
     output logic       read_error_o,
-    output line_addr_t read_error_line_o
+    output line_addr_t read_error_line_o,
+    output axi_resp_e  read_error_resp_o
 );
 
   `include "slh_assert.svh"
@@ -259,6 +261,7 @@ module slh_mem_port
       wr_done_o <= '0;
       write_error_o <= 1'b0;
       write_error_line_o <= '0;
+      write_error_resp_o <= AxiRespOkay;
     end else begin
       wr_done_valid_o <= b_fire;
       wr_done_o.entry <= wq_entry_q[wq_head_q];
@@ -267,6 +270,7 @@ module slh_mem_port
       wr_done_o.notify <= wq_kind_q[wq_head_q] == MemWritePersist;
       write_error_o <= b_fire && (dram_b_i.resp != AxiRespOkay);
       write_error_line_o <= wq_line_q[wq_head_q];
+      write_error_resp_o <= dram_b_i.resp;
     end
   end
 
@@ -381,26 +385,36 @@ module slh_mem_port
     end
   end
 
-  // AR issue, lowest entry first. Once offered, the AR stays on that entry
-  // until it is taken, as AXI requires.
-  logic   ar_pending;
-  entry_t ar_lowest;
-  entry_t ar_entry;
-  logic   ar_held_q;
-  entry_t ar_held_entry_q;
+  // AR issue, round-robin over the waiting entries, so that no read waits
+  // for more than one AR of every other entry. Once offered, the AR stays on
+  // that entry until it is taken, as AXI requires.
+  logic   [NumEntries-1:0] ar_request;
+  logic   [NumEntries-1:0] ar_grant;
+  logic                    ar_pending;
+  entry_t                  ar_next;
+  entry_t                  ar_entry;
+  logic                    ar_held_q;
+  entry_t                  ar_held_entry_q;
 
   always_comb begin
-    ar_pending = 1'b0;
-    ar_lowest  = '0;
-    for (int e = NumEntries - 1; e >= 0; e--) begin
-      if (read_state_q[e] == ReadAddress) begin
-        ar_pending = 1'b1;
-        ar_lowest  = entry_t'(e);
-      end
+    for (int e = 0; e < NumEntries; e++) begin
+      ar_request[e] = read_state_q[e] == ReadAddress;
     end
   end
 
-  assign ar_entry = ar_held_q ? ar_held_entry_q : ar_lowest;
+  slh_rr_arb #(
+      .NUM_REQ(NumEntries)
+  ) u_ar_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ar_request),
+      .advance_i    (dram_ar_valid_o && dram_ar_ready_i),
+      .grant_o      (ar_grant),
+      .grant_index_o(ar_next),
+      .grant_valid_o(ar_pending)
+  );
+
+  assign ar_entry = ar_held_q ? ar_held_entry_q : ar_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -524,13 +538,32 @@ module slh_mem_port
     end
   end
 
+  // Read errors, reported once per burst with the first error response
+  logic      [NumEntries-1:0] r_error_q;
+  axi_resp_e [NumEntries-1:0] r_error_resp_q;
+  logic                       r_error_beat;
+  logic                       r_error_seen;
+  axi_resp_e                  r_error_resp;
+
+  assign r_error_beat = dram_r_i.resp != AxiRespOkay;
+  assign r_error_seen = r_error_q[r_entry] || r_error_beat;
+  assign r_error_resp = r_error_q[r_entry] ? r_error_resp_q[r_entry] : dram_r_i.resp;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      r_error_q <= '0;
+      r_error_resp_q <= '{default: AxiRespOkay};
       read_error_o <= 1'b0;
       read_error_line_o <= '0;
+      read_error_resp_o <= AxiRespOkay;
     end else begin
-      read_error_o <= r_fire && (dram_r_i.resp != AxiRespOkay);
+      if (r_fire) begin
+        r_error_q[r_entry] <= r_error_seen && !dram_r_i.last;
+        r_error_resp_q[r_entry] <= r_error_resp;
+      end
+      read_error_o <= r_last_fire && r_error_seen;
       read_error_line_o <= read_line_q[r_entry];
+      read_error_resp_o <= r_error_resp;
     end
   end
 
@@ -548,6 +581,8 @@ module slh_mem_port
                         (dram_aw_o))
   `SLH_ASSERT(ArStable, dram_ar_valid_o && !dram_ar_ready_i |=> dram_ar_valid_o && $stable
                         (dram_ar_o))
+  `SLH_ASSERT(ArGrantRequested, (ar_grant & ~ar_request) == '0)
+  `SLH_ASSERT(ArHeldStillWaiting, ar_held_q |-> ar_request[ar_held_entry_q])
   `SLH_ASSERT(WStable, dram_w_valid_o && !dram_w_ready_i |=> dram_w_valid_o && $stable(dram_w_o))
 
   // Writes leave in queue order: AW and W only for queued lines, W behind its

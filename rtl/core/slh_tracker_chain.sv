@@ -140,11 +140,15 @@ module slh_tracker_chain
   end
 
   // Release
+  // A wait ends in the first cycle its claim is no longer held, one cycle
+  // before the wait bit clears, because every hand-over on a chain counts in
+  // the line hold terms of the latency bound.
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
-      released_o[e] = own_claim_i[e] && (wait_own_q[e] == '0) && (wait_bi_q[e] == '0) &&
-          (wait_sv_q[e] == '0);
-      bi_released_o[e] = (bi_wait_own_q[e] == '0) && (bi_wait_sv_q[e] == '0);
+      released_o[e] = own_claim_i[e] && ((wait_own_q[e] & own_claim_i) == '0) &&
+          ((wait_bi_q[e] & bi_claim_i) == '0) && ((wait_sv_q[e] & sv_claim_i) == '0);
+      bi_released_o[e] = ((bi_wait_own_q[e] & own_claim_i) == '0) &&
+          ((bi_wait_sv_q[e] & sv_claim_i) == '0);
       waiting_o[e] = own_claim_i[e] && !passed_i[e] &&
           ((wait_own_q[e] != '0) || (wait_bi_q[e] != '0));
     end
@@ -198,6 +202,16 @@ module slh_tracker_chain
       end
     end
   end
+
+  // Latency term A: an entry that finds no claim on its line is released in
+  // the cycle after its admission reaches the tracker
+  logic adm_clear;
+
+  assign adm_clear = ((adm_hit_own | adm_hit_bi | adm_hit_sv) == '0) &&
+      !(new_bi && (answer_bi_line_i == adm_line_i)) && !(new_sv && (answer_sv_line_i == adm_line_i));
+
+  `SLH_ASSERT(TermA, adm_valid_i && adm_clear |=> released_o[$past(adm_entry_i)])
+  `SLH_COVER(TermAChecked, adm_valid_i && adm_clear)
 
   `SLH_COVER(EntryChained, adm_valid_i && (adm_hit_own != '0))
   `SLH_COVER(EntryBehindBackInval, new_bi && ((bi_hit_own & ~passed_i) != '0))

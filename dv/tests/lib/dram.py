@@ -76,6 +76,12 @@ class DramModel:
         self.writes_done = 0
         self.write_log = []
         self.response_log = []
+        # Reads of these lines end exactly at the read limit, and with slowest
+        # set every other read and every write response comes as late as the
+        # transfers ahead of it allow
+        self.exact_lines = set()
+        self.slowest = False
+        self.exact_latencies = []
         self.reset_state()
 
     def reset_state(self):
@@ -169,6 +175,10 @@ class DramModel:
         latest = self.ar_since + self.read_limit - 4 - 4 * ahead
         earliest = cycle + 2
         start = self.rng.randint(earliest, max(earliest, latest))
+        if line in self.exact_lines:
+            start = self.ar_since + self.read_limit - 3
+        elif self.slowest:
+            start = max(earliest, latest)
         resp = AxiResp.SLVERR if line in self.read_errors else AxiResp.OKAY
         self.reads.append(Read(ident, line, self.ar_since, cycle, start, self.line(line), resp,
                                stalled=-self.stall_cycles))
@@ -179,6 +189,8 @@ class DramModel:
         read.stalled += self.stall_cycles
         latency = cycle - read.valid_since - read.stalled
         self.max_read_latency = max(self.max_read_latency, latency)
+        if read.line in self.exact_lines:
+            self.exact_latencies.append((read.line, latency))
         if latency > self.read_limit:
             self.fail(f"read of {read.line:#x} took {latency} cycles: ARVALID from {read.valid_since}, "
                       f"accepted {read.accepted}, due {read.start}, last beat {cycle}, {read.stalled} "
@@ -223,6 +235,8 @@ class DramModel:
         self.write_log.append((cycle, write.line, bytes(old)))
         latest = write.valid_since + self.write_limit - 1 - len(self.responses)
         write.due = self.rng.randint(cycle + 1, max(cycle + 1, latest))
+        if self.slowest:
+            write.due = max(cycle + 1, latest)
         self.responses.append(write)
 
     def drive(self, cycle):
