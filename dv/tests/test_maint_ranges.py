@@ -18,6 +18,8 @@ CRITICAL_BASE = 0x0070_0000
 CRITICAL_LIMIT = 0x0070_FFFF
 BEST_EFFORT_BASE = 0x0080_0000
 BEST_EFFORT_LIMIT = 0x0080_FFFF
+HIGH_BASE = 0xA5_1234_0000
+HIGH_LIMIT = 0xA5_1234_0FFF
 
 GRANULE_LINES = 64
 SLC_SETS = 256
@@ -34,6 +36,7 @@ def range_regions():
         RegionSetting(3, CRITICAL_BASE, CRITICAL_LIMIT, everyone, shareable=True, time_critical=True,
                       way_mask=LOCKED),
         RegionSetting(4, BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, everyone, shareable=True, time_critical=False),
+        RegionSetting(5, HIGH_BASE, HIGH_LIMIT, everyone, shareable=True, time_critical=True),
     ]
 
 
@@ -117,6 +120,15 @@ async def test_maint_ranges(dut):
                  IRQ_DRAM_WRITE_ERROR)
     env.dram.write_errors.clear()
     await env.regs.write(IRQ_STATUS, IRQ_DRAM_WRITE_ERROR)
+
+    # Above 4 GiB, so that every high address field is used: the last lines
+    # of a region and the first lines after it
+    high = line_of(HIGH_LIMIT) - 2
+    env.watch_lines([high, high + 1, high + 2])
+    for offset in range(3):
+        await make_dirty(env, offset, high + offset, 0x6A, offset)
+    result, _ = await maint.run_checked(by_address(MaintOp.CLEAN_PHYSICAL, high, high + 5))
+    expect_equal(env, "failing lines above 4 GiB", (result.errors, result.first_error[0]), (3, high + 3))
     await final_image(env)
 
 
