@@ -181,4 +181,15 @@ async def test_maint_partitions(dut):
     expect_equal(env, "lines of the best-effort region", sorted(result.lines), sorted(best_effort))
     await maint.probe(3, critical + best_effort)
     expect_equal(env, "status", await maint.status(), DONE)
+
+    # A walk of a disabled region still uses its base and limit, and every
+    # line it finds is in no enabled region, so it fails and stays dirty
+    for line, sequence in zip(best_effort[:4], range(400, 500)):
+        await io_write_step(env, sequence % 4, address_of(line), tagged_line(0x6B, sequence, line), snoop=False)
+    await env.regs.disable_region(4)
+    writes = len(env.dram.write_log)
+    result, _ = await maint.run_checked(region_walk(MaintOp.SLC_CLEAN_REGION, 4))
+    expect_equal(env, "failing lines of a disabled region", (len(result.lines), result.errors), (4, 4))
+    expect_equal(env, "DRAM writes of a disabled region's walk", len(env.dram.write_log), writes)
+    await env.regs.program_region(range_regions()[4])
     await final_image(env)
