@@ -1871,19 +1871,44 @@ last data beat is on the pins in cycle 180, is measured as 180 - 1 - 103 =
 76 cycles. Under other conditions ``e`` is later than ``t + 3``, so ``d - 1 -
 (t + 3)`` is an upper limit of the measured latency.
 
-At an AXI port, for the single-line bursts of this release:
+At an AXI port every piece of a burst is measured on its own. The pins place
+the start of the first piece of a burst and the end of every piece.
 
-* A read whose AR handshake is in cycle ``t`` is eligible in cycle
-  ``t + 2``, and a write whose last W beat is accepted in cycle ``t`` is
-  eligible in cycle ``t + 2``, when the port holds no older transaction
-  and the port's reserved tracker entry is free. Otherwise eligibility is
-  later.
-* With ``io_r_ready_i`` and ``io_b_ready_i`` high and nothing else to send
-  on the port, the last R beat is on the pins in cycle ``d + 6`` and the B
-  in cycle ``d + 2``. Otherwise they are later.
+* The first piece of a read burst whose AR handshake is in cycle ``t`` is
+  eligible in cycle ``t + 3``. A write piece whose last W beat is accepted
+  in cycle ``t`` is eligible in cycle ``t + 2``. Both hold when the port has
+  no other piece waiting or on offer, the port's reserved tracker entry is
+  free and, for a read, one of its read line buffers is free. Otherwise
+  eligibility is later.
+* A piece that is not the first of its burst is offered only after the
+  piece before it has been admitted, which the pins do not show. It is
+  eligible at least two cycles after the piece before it became eligible,
+  and a write piece also no earlier than two cycles after its own last W
+  beat.
+* With ``io_r_ready_i`` high and nothing else waiting for the R channel, the
+  last R beat of a read piece of ``n`` beats is on the pins in cycle
+  ``d + 2 + n``, which is ``d + 6`` for a piece of four beats. With
+  ``io_b_ready_i`` high and no other B to send, the B of a write burst is on
+  the pins in cycle ``d + 2``, where ``d`` is that of the piece answered
+  last. Otherwise they are later.
 
-For example, an AR handshake in cycle 1 of an idle home whose last R beat
-is on the pins in cycle 52 is measured as 52 - 6 - 3 = 43 cycles.
+From these a verifier can bound every piece of a burst. A read piece of
+``n`` beats whose own last R beat is on the pins in cycle ``r`` is measured
+at most ``r - 2 - n - (t + 3)`` cycles, with ``t`` the AR handshake of its
+burst. A write piece whose last W beat is in cycle ``t_w`` is measured at
+most ``b - 2 - (t_w + 2)`` cycles, with ``b`` the cycle of the burst's B.
+Both are exact for a burst of one piece under the conditions above.
+
+For example, a read of one line in four 16-byte beats, whose AR handshake
+is in cycle 100 on an idle port and whose last R beat is on the pins in
+cycle 152, is measured as 152 - 6 - 103 = 43 cycles. A write of one line
+whose last W beat is in cycle 200 and whose B is in cycle 215 is measured
+as 215 - 2 - 202 = 11 cycles. A 12-beat INCR read of 16-byte beats at
+0x1000 is three pieces of four beats. If its AR handshake is in cycle 100
+and the last R beats of its pieces are in cycles 150, 155 and 160, the
+pieces are measured at most 41, 46 and 51 cycles, so the burst raises
+``MAX_LATENCY`` to no more than 51.
+
 Latencies are counted modulo 65536.
 
 Monitors
