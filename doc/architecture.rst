@@ -259,8 +259,8 @@ Units and files
      - Maintenance engine: command registers, line source with the SLC tag
        walk, and the table of its lines in flight
    * - ``rtl/regs``
-     - ``slh_regs``
-     - APB register block, with the monitors and logs to come
+     - ``slh_regs``, ``slh_monitor``, ``slh_logs``
+     - APB register block, latency monitors, event counters and error logs
    * - ``rtl/top``
      - ``slh_hn_top``, ``slh_pool_top``, ``slh_home_core``
      - The two top levels and the back end that both instantiate
@@ -268,6 +268,4 @@ Units and files
      - ``slh_regs.h``
      - Register header for software
 
-The maintenance engine, the monitors, the logs and the DRAM write of clean
-to physical storage come in the second release. The pool build comes in the
-third.
+Both builds carry every unit above. ``make pnr`` is not written yet.

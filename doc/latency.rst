@@ -402,8 +402,8 @@ leaves the home, as the interface specification defines (Measured latency).
 A testbench can bound each transaction from the pins, with the cycle
 offsets of the interface specification (Measured latency). The start is
 never before the request is complete at the port plus 3 cycles for a
-cluster request, 2 after the last write-back data beat, and 2 after an AXI
-AR handshake or last W beat. The end is the last response beat on the
+cluster request, 2 after the last write-back data beat, 3 after an AXI AR
+handshake and 2 after the last W beat of an AXI write piece. The end is the last response beat on the
 pins.
 For a stricter start the latency tests also take the latest of these
 cycles:

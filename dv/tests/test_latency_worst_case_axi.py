@@ -23,7 +23,7 @@ EVICTING_CLUSTER = 0
 # slot 1 started. Cluster 0 takes slot 0 with the read that evicts L from
 # the filter, and every cluster sends a ReadUnique of L before slot 9.
 EVICTING_REQUEST = -5
-AR_HANDSHAKE = SLOT_CYCLES + 1 - AXI_ELIGIBLE
+AR_HANDSHAKE = SLOT_CYCLES + 1 - AXI_ELIGIBLE["read"]
 CLUSTER_REQUEST = {0: -4, 1: 10, 2: 26, 3: 42}
 
 IO_LINES = 32
@@ -143,7 +143,7 @@ async def test_latency_worst_case_axi(dut):
         env.fail(f"DRAM reads of L were not all at the 40-cycle limit: {reads}")
 
     # Report
-    eligible = access.address_cycle + AXI_ELIGIBLE
+    eligible = access.address_cycle + AXI_ELIGIBLE["read"]
     latency = access.end_cycle - AXI_PIN_DELAY["read"] - eligible
     monitored = await env.regs.read(MAX_LATENCY + MONITOR_STRIDE * REQUESTER)
     bound = line_bound(REQUESTER, env.model.region_for(chain_line)[1], reset_table())

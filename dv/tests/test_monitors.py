@@ -111,7 +111,7 @@ async def exact_latency(env, checker):
             else:
                 await io_write_step(env, port, address, tagged_line(0x44, port, shared_line(300 + port)))
             access = checker.ports[port].accesses[-1]
-            expected = access.end_cycle - AXI_PIN_DELAY[kind] - (access.complete_cycle + AXI_ELIGIBLE)
+            expected = access.end_cycle - AXI_PIN_DELAY[kind] - (access.complete_cycle + AXI_ELIGIBLE[kind])
             expect_equal(env, f"MAX_LATENCY[{requester}] after an AXI {kind} alone",
                          await regs.read(monitor(MAX_LATENCY, requester)), expected)
 

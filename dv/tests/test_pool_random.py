@@ -117,7 +117,7 @@ async def check_monitors(env, since):
     for port, bound in enumerate(env.bounds()):
         done = [transfer for transfer in env.monitor.transfers[port] if transfer.address_cycle >= since
                 and transfer.end_cycle is not None and transfer.complete_cycle is not None]
-        upper = max(transfer.end_cycle - AXI_PIN_DELAY[transfer.kind] - (transfer.complete_cycle + AXI_ELIGIBLE)
+        upper = max(transfer.end_cycle - AXI_PIN_DELAY[transfer.kind] - (transfer.complete_cycle + AXI_ELIGIBLE[transfer.kind])
                     for transfer in done)
         value = await env.regs.read(MAX_LATENCY + MONITOR_STRIDE * port)
         env.log.info(f"MAX_LATENCY[{port}] = {value}, pins allow up to {upper}, bound {bound}")

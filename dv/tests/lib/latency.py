@@ -32,10 +32,11 @@ CLUSTER_ELIGIBLE = 3
 WRITE_DATA_ELIGIBLE = 2
 PIN_DELAY = 1
 
-# An AXI piece is eligible two cycles after its AR handshake or last W beat
-# at the earliest, and its last R beat or B is on the pins at least 6 or 2
-# cycles after the monitor's end
-AXI_ELIGIBLE = 2
+# A read piece is eligible three cycles after its AR handshake and a write
+# piece two cycles after its last W beat at the earliest, and the last R beat
+# of a four-beat piece or the B is on the pins at least 6 or 2 cycles after
+# the monitor's end
+AXI_ELIGIBLE = {"read": 3, "write": 2}
 AXI_PIN_DELAY = {"read": 6, "write": 2}
 
 # Unseen delay from a request credit pulse to the next request's eligibility
@@ -297,7 +298,7 @@ class LatencyChecker:
                 latest_end = access.end_cycle if latest_end is None else max(latest_end, access.end_cycle)
                 if access.end_cycle < since:
                     continue
-                upper = access.end_cycle - AXI_PIN_DELAY[access.kind] - (access.complete_cycle + AXI_ELIGIBLE)
+                upper = access.end_cycle - AXI_PIN_DELAY[access.kind] - (access.complete_cycle + AXI_ELIGIBLE[access.kind])
                 latency = access.end_cycle - start if start <= access.end_cycle else None
                 rows.append(Measured(requester, f"{access.kind} ID {access.ident} of {access.line:#x}", access.line,
                                      latency, upper, self.bound_of(requester, access.line), access.end_cycle))
