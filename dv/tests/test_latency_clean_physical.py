@@ -38,7 +38,7 @@ async def test_latency_clean_physical(dut):
     includes the whole queue ahead, which the per-entry term checks report."""
     env = await start(dut, regions=regions(), seed=55, watchdog=60_000)
     env.track_model = False
-    checker = LatencyChecker(env)
+    checker = LatencyChecker(env, write_queue_regions=(0,))
     await checker.program_bounds(env.model.regions)
     env.dram.slowest = True
     ports = [IoTraffic(env, port, [best_effort_line(64 * port + index) for index in range(32)], 550 + port,

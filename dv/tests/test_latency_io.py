@@ -30,7 +30,7 @@ async def test_latency_io(dut):
     of the lines it used, at the pins and in MAX_LATENCY."""
     env = await start(dut, regions=regions(), seed=56, watchdog=CYCLES + 40_000)
     env.track_model = False
-    checker = LatencyChecker(env)
+    checker = LatencyChecker(env, write_queue_regions=(0,))
     await checker.program_bounds(env.model.regions)
     lines = [shared_line(2000 + index) for index in range(LINES)]
     env.watch_lines(lines)

@@ -22,7 +22,7 @@ async def test_mixed_random(dut):
     data while the clusters read, upgrade, store and write back."""
     env = await start(dut, seed=89, watchdog=CYCLES + 40_000)
     env.track_model = False
-    checker = LatencyChecker(env)
+    checker = LatencyChecker(env, write_queue_regions=(0,))
     await checker.program_bounds(env.model.regions)
     lines = [shared_line(500 + index) for index in range(12)]
     env.watch_lines(lines)

@@ -18,6 +18,9 @@ SERVICE = 51
 HOLD = 63
 MAINTENANCE_HOLD = 40
 BACK_INVALIDATION = 37
+# Wp, for regions where a clean to physical storage or a partial AXI write
+# can queue a write that a later read of the line waits for
+WRITE_QUEUE_WAIT = 104
 
 # Measuring at the pins (latency bound section): the port's decode time and
 # how long an entry may stay busy after its last response beat
@@ -57,11 +60,11 @@ def slot_wait(table, requester):
     return SLOT_CYCLES * max(gaps) - 1
 
 
-def region_terms(requester, region):
-    """P(r) * H + Hm + B for a line of one region. No other maintenance
-    operation can be ahead of one of the engine's own."""
+def region_terms(requester, region, write_queue=False):
+    """P(r) * H + Hm + B, and Wp where asked, for a line of one region. No
+    other maintenance operation can be ahead of one of the engine's own."""
     others = bin(region.host_mask & OTHER_REQUESTERS & ~(1 << requester)).count("1")
-    terms = others * HOLD
+    terms = others * HOLD + (WRITE_QUEUE_WAIT if write_queue else 0)
     if (region.host_mask >> MAINT_REQUESTER) & 1 and requester != MAINT_REQUESTER:
         terms += MAINTENANCE_HOLD
     if region.shareable:
@@ -74,23 +77,25 @@ def service(requester):
     return MAINTENANCE_HOLD if requester == MAINT_REQUESTER else SERVICE
 
 
-def line_bound(requester, region, table):
+def line_bound(requester, region, table, write_queue=False):
     """L(r) for a transaction on a line of region, or None when the
     requester owns no slot."""
     wait = slot_wait(table, requester)
     if wait is None:
         return None
-    terms = region_terms(requester, region) if region is not None else 0
+    terms = region_terms(requester, region, write_queue) if region is not None else 0
     return wait + ADMISSION + terms + service(requester)
 
 
-def register_bound(requester, regions, table):
+def register_bound(requester, regions, table, write_queue_regions=()):
     """BOUND[r] as software programs it: the worst region the requester can reach."""
     wait = slot_wait(table, requester)
     if wait is None:
         return None
-    reachable = [region for region in regions if region.enable and (region.host_mask >> requester) & 1]
-    terms = max((region_terms(requester, region) for region in reachable), default=0)
+    reachable = [(index, region) for index, region in enumerate(regions)
+                 if region.enable and (region.host_mask >> requester) & 1]
+    terms = max((region_terms(requester, region, index in write_queue_regions) for index, region in reachable),
+                default=0)
     return wait + ADMISSION + terms + service(requester)
 
 
@@ -202,11 +207,13 @@ class ClusterPins:
 
 class LatencyChecker:
     """Measures every cluster and AXI transaction at the pins and checks it
-    against the bound of its line under the given schedule table."""
+    against the bound of its line under the given schedule table. The bound
+    of a line in one of write_queue_regions includes Wp."""
 
-    def __init__(self, env, table=None):
+    def __init__(self, env, table=None, write_queue_regions=()):
         self.env = env
         self.table = reset_table() if table is None else list(table)
+        self.write_queue_regions = set(write_queue_regions)
         self.ports = [AxiPins(env, port) for port in range(NUM_IO_PORTS)]
         self.clusters = [ClusterPins(env, cluster) for cluster in range(NUM_CLUSTERS)]
         env.request_listeners.append(self.request_sent)
@@ -241,10 +248,10 @@ class LatencyChecker:
         self.since = self.env.cycle
 
     def bound_of(self, requester, line):
-        _, region = self.env.model.region_for(line)
+        index, region = self.env.model.region_for(line)
         if region is None or not (region.host_mask >> requester) & 1:
             return line_bound(requester, None, self.table)
-        return line_bound(requester, region, self.table)
+        return line_bound(requester, region, self.table, index in self.write_queue_regions)
 
     def cluster_rows(self, since):
         """The monitor counts from eligibility to one cycle before the last
@@ -332,7 +339,7 @@ class LatencyChecker:
     async def program_bounds(self, regions, requesters=range(NUM_REQUESTERS)):
         regs = self.env.regs
         for requester in requesters:
-            bound = register_bound(requester, regions, self.table)
+            bound = register_bound(requester, regions, self.table, self.write_queue_regions)
             await regs.write(BOUND + 0x10 * requester, bound or 0)
 
     async def check_monitors(self):

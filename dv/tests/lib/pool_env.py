@@ -26,6 +26,7 @@ ADMISSION = 3
 SERVICE = 51
 HOLD = 63
 MAINTENANCE_HOLD = 40
+WRITE_QUEUE_WAIT = 104
 PORT_DECODE = 2
 RETIRE_ALLOWANCE = 46
 
@@ -100,8 +101,9 @@ def slot_wait(table, requester):
 
 
 def latency_bound(requester, regions, table=None):
-    """L(r) = W(r) + A + P(r) * H + Hm + B + S for the pool build, where no
-    filter means no back-invalidation (B = 0)."""
+    """L(r) = W(r) + A + P(r) * H + Hm + Wp + S for the pool build, where no
+    filter means no back-invalidation (B = 0). Every port writes partial
+    lines, so a read can wait for a partial write queued toward DRAM (Wp)."""
     table = pool_reset_table() if table is None else table
     wait = slot_wait(table, requester)
     if wait is None:
@@ -109,7 +111,7 @@ def latency_bound(requester, regions, table=None):
     reachable = [region for region in regions if (region.hosts >> requester) & 1]
     others = max((bin(region.hosts & PORT_HOSTS & ~(1 << requester)).count("1") for region in reachable), default=0)
     maintenance = any((region.hosts >> POOL_MAINT_REQUESTER) & 1 for region in reachable)
-    return wait + ADMISSION + others * HOLD + (MAINTENANCE_HOLD if maintenance else 0) + SERVICE
+    return wait + ADMISSION + others * HOLD + (MAINTENANCE_HOLD if maintenance else 0) + WRITE_QUEUE_WAIT + SERVICE
 
 
 class PoolModel(HomeModel):
