@@ -392,7 +392,19 @@ async def test_monitors(dut):
     expect_equal(env, "MAX_LATENCY of the maintenance engine", await env.regs.read(monitor(MAX_LATENCY, 8)), 0)
     await final_image(env, sample=128, rng=env.rng)
 
-    # A reset clears every monitor
+    # A reset in mid-traffic clears every monitor
+    lines = [shared_line(1400 + index) for index in range(8)]
+    end = env.cycle + 4000
+    agents = [ClusterTraffic(env, cluster, lines, 660 + cluster) for cluster in range(NUM_CLUSTERS)]
+    agents += [IoTraffic(env, port, [best_effort_line(64 * port + index) for index in range(32)], 670 + port,
+                         workers=16) for port in range(NUM_IO_PORTS)]
+    tasks = [cocotb.start_soon(agent.run(end)) for agent in agents]
+    await env.cycles(600)
+    held = [await env.regs.read(monitor(MAX_LATENCY, requester)) for requester in range(NUM_REQUESTERS)]
+    if not any(held) or not await env.regs.read(monitor(BOUND, 0)):
+        env.fail(f"nothing for the reset to clear: MAX_LATENCY {held}")
     await env.reset()
+    for task in tasks:
+        await task
     await env.regs.wait_init()
     await reset_values_and_access(env)
