@@ -180,17 +180,27 @@ def run_test(directory, test, options):
 
 
 def run_proof(directory, proof, options):
-    """Run an equivalence proof (eqy) of the copy against its gold and gate."""
-    result = subprocess.run(["eqy", "-f", "-j", str(options.jobs), "-d", str(directory / "eqy"),
-                             str(directory / proof)],
-                            cwd=directory, capture_output=True, text=True, check=False)
+    """Run an equivalence proof (eqy, or a miter for sby) of the copy against its gold."""
+    environment = None
+    if proof.endswith(".sby"):
+        # Every task runs, each in a folder of its own beside the proof, whose
+        # files are named relative to that folder. ABC can hang on a long TMPDIR.
+        argv = ["sby", "-f", Path(proof).name]
+        folder = (directory / proof).parent
+        environment = dict(os.environ, TMPDIR="/tmp")
+    else:
+        argv = ["eqy", "-f", "-j", str(options.jobs), "-d", str(directory / "eqy"),
+                str(directory / proof)]
+        folder = directory
+    result = subprocess.run(argv, cwd=folder, env=environment, capture_output=True, text=True,
+                            check=False)
     (directory / "run.log").write_text(result.stdout + result.stderr)
     last = (result.stdout.strip().splitlines() or ["no output"])[-1]
     return (EQUIVALENT if result.returncode == 0 else NOT_PROVED), last.strip()
 
 
 def is_proof(test):
-    return test.endswith(".eqy")
+    return test.endswith((".eqy", ".sby"))
 
 
 def catcher_exists(test):
