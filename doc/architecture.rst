@@ -111,6 +111,16 @@ round has a timer for the 24-cycle snoop contract. A cluster that misses it
 is logged and left out, and the requester gets an error instead of a
 possibly stale line.
 
+The timer is set at the pins and allows for the cluster port's fixed stages.
+When an answer without data crosses a buffered write-back, the port sends
+the converted answer in the cycle it would have passed the plain one and
+replays the line behind it, so an answer in the last cycle of the contract
+still completes in time. The engine reports every timeout to the cluster
+ports as well. A port only lets a crossing supersede its write-back while
+the round is in time, so when a cluster really is late its write-back stays
+live and writes the line into the SLC, and the dropped late answer takes no
+data with it.
+
 SLC and memory port
 ~~~~~~~~~~~~~~~~~~~
 

@@ -833,6 +833,38 @@ be on the cluster's channels no later than cycle ``t + 24``, measured at the
 pins. When a snoop crosses a write-back, the write-back's last data beat
 must also arrive by then.
 
+The home's timer is defined at the pins and counts the port's fixed stages
+(one input register, and three cycles for the beats that the port replays
+after a converted crossing answer). The round is checked in cycle
+``t + SNOOP_TIMEOUT + 5``, and a cluster counts as in time when the table
+below holds. Otherwise the round times out (see `Snoop timeout`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer
+     - In time when
+   * - Response, with or without its own data
+     - The response and its last data beat are on the pins by
+       ``t + SNOOP_TIMEOUT + 3``.
+   * - Response without data that crosses a write-back
+     - The response is on the pins by ``t + SNOOP_TIMEOUT`` and beat ``k``
+       of the write-back by ``t + SNOOP_TIMEOUT + k - 1``. In the cycle of
+       the response the cluster has no snoop data transfer of its own open
+       on the data channel, and the port is not replaying another crossing
+       of the same cluster.
+
+For example, with the reset contract a plain answer on the pins in cycle
+``t + 27`` is still accepted, and one in ``t + 28`` times out. A crossing
+answered in ``t + 24`` is in time, and one answered in ``t + 25`` times out.
+The last condition of the table exists because the port never splits a
+transfer on the data channel. A crossing answered in time while that
+channel is busy waits for the end of the transfer, and its round can time
+out although the contract was kept. The same holds when the write-back's
+first beat arrives after the answer, because the held answer then also
+waits for a cycle without another snoop response from the cluster. No line
+is lost when such a round times out.
+
 Write-back crossing
 ~~~~~~~~~~~~~~~~~~~
 
@@ -851,10 +883,10 @@ the line without data.
      - Outcome
    * - SnpUnique or SnpCleanInvalid
      - yes
-     - The port holds the response until all four beats are buffered, then
-       sends it on with data and ``pass_dirty`` = 1. The write-back is
-       superseded. It later completes with a normal response, writes
-       nothing and changes no filter state.
+     - The port sends the response on with data and ``pass_dirty`` = 1 and
+       replays the buffered beats, holding the response until the first
+       beat is buffered. The write-back is superseded. It later completes
+       with a normal response, writes nothing and changes no filter state.
    * - SnpShared
      - yes
      - The port sends a copy of the line as clean data. The write-back stays
@@ -868,6 +900,14 @@ Before it is admitted, cluster 1's ReadUnique of L sends SnpUnique to cluster
 0, which answers "I, no data". Cluster 0's port turns this into "I, data,
 dirty" with v1, so cluster 1 receives v1 as UD. The write-back then
 completes without writing v1 over anything cluster 1 has done since.
+
+A write-back is superseded only by a round that is in time. If the round of
+an invalidating crossing times out, the write-back stays live, whether the
+late answer arrived before or after the timeout. The replayed data is dropped
+with the late answer, and the write-back later writes the line into the SLC
+and clears the cluster from the filter as usual. In the example above, if
+cluster 0 answers in ``t + 25``, cluster 1 gets ``ErrNonData`` and v1
+reaches the SLC through the write-back, so the next reader of L gets v1.
 
 Request classes
 ~~~~~~~~~~~~~~~
@@ -1018,6 +1058,9 @@ that cluster.
   response arrives, which ends the quarantine and is dropped. A later round that would
   use a quarantined pair toward that cluster finishes at once as timed out,
   and the cluster does not see that snoop.
+* A write-back of the late cluster that the round's snoop crossed is not
+  superseded. It completes normally and writes its line, so a dirty line
+  is never lost with a dropped answer (see `Write-back crossing`_).
 
 A back-invalidation that times out is logged as a lost line.
 
