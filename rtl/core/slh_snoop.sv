@@ -10,9 +10,9 @@
 module slh_snoop
   import slh_pkg::*;
 #(
-    // Cycles the port adapter may add between the snoop leaving here and the
-    // cluster's last answer arriving: one input register, plus the replay of a
-    // buffered write-back line when a crossing is resolved in the adapter.
+    // Cycles the port adapter adds after the pins: one input register, and
+    // three for the beats a crossing replays behind its converted answer, so
+    // a crossing answered on the contract's last cycle is still in time.
     parameter int unsigned PortDelay = 4
 ) (
     input logic clk_i,

@@ -1,11 +1,12 @@
 // Write-back line buffers and snoop crossings of one cluster port
 //
 // We keep the data of each WriteBackFull and WriteCleanFull in a line buffer
-// until the tracker reads it. Every snoop passed to the cluster has its line
-// recorded by snoop identifier, so a snoop response without data can be
-// checked against the live write-backs. A crossing is held until the first beat
-// is buffered and then replayed as snoop data from the buffer, while the
-// cluster's own snoop data waits in a short queue so transfers stay whole.
+// until the tracker reads it, and check every snoop response without data
+// against these buffers by the line of its snoop. A crossing is answered in
+// place with the buffered line as snoop data once its first beat is in, while
+// the cluster's own snoop data waits in a short queue so transfers stay whole.
+// A crossing supersedes its write-back only while its round is in time, so a
+// timed-out round never takes the only copy of a dirty line with it.
 module slh_cluster_wb
   import slh_pkg::*;
 #(
@@ -30,9 +31,11 @@ module slh_cluster_wb
     input logic         rsp_valid_i,
     input cluster_rsp_t rsp_i,
 
-    // Snoops passed to the cluster
+    // Snoops passed to the cluster, and rounds this cluster missed
     input logic      snp_valid_i,
     input home_snp_t snp_i,
+    input logic      timeout_valid_i,
+    input snoop_id_t timeout_id_i,
 
     // Tracker reads and write-back responses
     input  logic       buf_read_i,
@@ -77,9 +80,15 @@ module slh_cluster_wb
   cache_state_e [LineBuffers-1:0]                   hold_state_q;
   logic         [LineBuffers-1:0]                   hold_dirty_q;
 
+  // Invalidating crossings whose round may still time out
+  logic         [LineBuffers-1:0]                   crossed_q;
+
   // Lines of the snoops sent to the cluster
   line_addr_t                                       snoop_line_q  [NumSnoopIds];
   snp_opcode_e                                      snoop_opcode_q[NumSnoopIds];
+
+  // Identifiers whose last round to this cluster timed out
+  logic         [NumSnoopIds-1:0]                   timed_out_q;
 
   // Allocation
   logic         [LineBuffers-1:0]                   live;
@@ -141,10 +150,14 @@ module slh_cluster_wb
   end
 
   // Crossing check
+  //
+  // An answer to a round that has already timed out passes unchanged, and the
+  // engine drops it. Its write-back stays live and writes the line itself.
   snoop_id_t                    rsp_snoop_id;
   line_addr_t                   rsp_line;
   logic                         rsp_invalidating;
   logic                         rsp_snoop;
+  logic                         rsp_late;
   logic       [LineBuffers-1:0] cross_match;
   logic       [LineBuffers-1:0] cross_capture;
   logic                         crossing;
@@ -154,6 +167,7 @@ module slh_cluster_wb
   assign rsp_line = snoop_line_q[rsp_snoop_id];
   assign rsp_invalidating = snoop_opcode_q[rsp_snoop_id] != SnpShared;
   assign rsp_snoop = rsp_valid_i && (rsp_i.kind == ClusterRspSnoop);
+  assign rsp_late = timed_out_q[rsp_snoop_id] || (timeout_valid_i && (timeout_id_i == rsp_snoop_id));
 
   always_comb begin
     for (int b = 0; b < LineBuffers; b++) begin
@@ -164,7 +178,7 @@ module slh_cluster_wb
     end
   end
 
-  assign crossing = rsp_snoop && !rsp_i.data && (cross_match != '0);
+  assign crossing = rsp_snoop && !rsp_i.data && !rsp_late && (cross_match != '0);
   assign cross_capture = crossing ? cross_match : '0;
   assign forward_rsp = rsp_snoop && !crossing;
 
@@ -174,8 +188,17 @@ module slh_cluster_wb
   snoop_id_t                               replay_id_q;
   beat_count_t                             replay_beat_q;
   logic         [         LineBuffers-1:0] release_ready;
+  logic         [         LineBuffers-1:0] cross_ready;
+  logic                                    channel_free;
+  logic                                    release_held;
+  logic                                    release_now;
   logic                                    release_valid;
+  buffer_t                                 held_buf;
+  buffer_t                                 cross_buf;
   buffer_t                                 release_buf;
+  snoop_id_t                               release_id;
+  cache_state_e                            release_state;
+  logic                                    release_dirty;
   logic                                    replay_active;
   buffer_t                                 replay_buf;
   snoop_id_t                               replay_id;
@@ -198,26 +221,49 @@ module slh_cluster_wb
   always_comb begin
     for (int b = 0; b < LineBuffers; b++) begin
       release_ready[b] = hold_q[b] && (beats_q[b] != '0);
+      cross_ready[b]   = cross_match[b] && live[b] && (beats_q[b] != '0);
     end
   end
 
   always_comb begin
-    release_buf = '0;
+    held_buf  = '0;
+    cross_buf = '0;
     for (int b = LineBuffers - 1; b >= 0; b--) begin
       if (release_ready[b]) begin
-        release_buf = buffer_t'(b);
+        held_buf = buffer_t'(b);
+      end
+      if (cross_match[b]) begin
+        cross_buf = buffer_t'(b);
       end
     end
   end
 
   // A replay starts only between transfers of the cluster and in a cycle with
   // no snoop response to pass on, so the converted response has the channel.
-  assign release_valid = (release_ready != '0) && !replay_q && !forward_rsp && !defer_valid
-                       && !snoop_beat && !transfer_open_q;
+  // A crossing whose first beat is already buffered goes out in the cycle it
+  // is found, in place of the answer, so the port adds no cycle to it.
+  assign channel_free = !replay_q && !defer_valid && !snoop_beat && !transfer_open_q;
+  assign release_held = (release_ready != '0) && !forward_rsp && channel_free;
+  assign release_now = crossing && ((cross_match & cross_ready) != '0) && !release_held && channel_free;
+  assign release_valid = release_held || release_now;
+
+  always_comb begin
+    if (release_held) begin
+      release_buf   = held_buf;
+      release_id    = hold_id_q[held_buf];
+      release_state = hold_state_q[held_buf];
+      release_dirty = hold_dirty_q[held_buf];
+    end else begin
+      release_buf   = cross_buf;
+      release_id    = rsp_snoop_id;
+      release_state = rsp_i.state;
+      release_dirty = rsp_invalidating;
+    end
+  end
 
   assign replay_active = replay_q || release_valid;
   assign replay_buf = replay_q ? replay_buf_q : release_buf;
-  assign replay_id = replay_q ? replay_id_q : hold_id_q[release_buf];
+  assign replay_id = replay_q ? replay_id_q : release_id;
   assign replay_beat = replay_q ? replay_beat_q : '0;
   assign replay_emit = replay_active && (beats_q[replay_buf] > replay_beat);
   assign replay_last = replay_emit && (replay_beat == FullLine - 1'b1);
@@ -231,7 +277,7 @@ module slh_cluster_wb
     end else begin
       if (release_valid) begin
         replay_buf_q <= release_buf;
-        replay_id_q  <= hold_id_q[release_buf];
+        replay_id_q  <= release_id;
       end
       if (replay_last) begin
         replay_q <= 1'b0;
@@ -278,10 +324,10 @@ module slh_cluster_wb
     if (release_valid) begin
       srsp_valid_o = 1'b1;
       srsp_o.kind = ClusterRspSnoop;
-      srsp_o.id = txn_id_t'(hold_id_q[release_buf]);
-      srsp_o.state = hold_state_q[release_buf];
+      srsp_o.id = txn_id_t'(release_id);
+      srsp_o.state = release_state;
       srsp_o.data = 1'b1;
-      srsp_o.pass_dirty = hold_dirty_q[release_buf];
+      srsp_o.pass_dirty = release_dirty;
     end
   end
 
@@ -306,6 +352,15 @@ module slh_cluster_wb
   logic [LineBuffers-1:0] read_hit;
   logic [LineBuffers-1:0] release_hit;
   logic [LineBuffers-1:0] free;
+  logic [LineBuffers-1:0] revoke;
+
+  // A timeout of the crossing's round, after its answer came in, means the
+  // replayed line was dropped, so the write-back must write it after all
+  always_comb begin
+    for (int b = 0; b < LineBuffers; b++) begin
+      revoke[b] = crossed_q[b] && timeout_valid_i && (timeout_id_i == hold_id_q[b]);
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < LineBuffers; b++) begin
@@ -329,6 +384,7 @@ module slh_cluster_wb
       hold_id_q <= '0;
       hold_state_q <= {LineBuffers{StateI}};
       hold_dirty_q <= '0;
+      crossed_q <= '0;
     end else begin
       for (int b = 0; b < LineBuffers; b++) begin
         if (free[b]) begin
@@ -341,16 +397,26 @@ module slh_cluster_wb
           beats_q[b] <= beats_q[b] + 1'b1;
         end
         if (cross_capture[b]) begin
-          hold_q[b] <= 1'b1;
+          hold_q[b] <= !release_now;
           hold_id_q[b] <= rsp_snoop_id;
           hold_state_q[b] <= rsp_i.state;
           hold_dirty_q[b] <= rsp_invalidating;
           if (rsp_invalidating) begin
             superseded_q[b] <= 1'b1;
+            crossed_q[b] <= 1'b1;
           end
         end
         if (release_valid && (release_buf == buffer_t'(b))) begin
           hold_q[b] <= 1'b0;
+        end
+        if (revoke[b]) begin
+          superseded_q[b] <= 1'b0;
+          crossed_q[b] <= 1'b0;
+        end
+
+        // A new snoop with the same identifier means the crossing's round is over
+        if (snp_valid_i && (snp_i.id == hold_id_q[b]) && !cross_capture[b]) begin
+          crossed_q[b] <= 1'b0;
         end
       end
 
@@ -358,6 +424,7 @@ module slh_cluster_wb
         in_use_q[alloc_buffer] <= 1'b1;
         consumed_q[alloc_buffer] <= 1'b0;
         superseded_q[alloc_buffer] <= cross_capture[alloc_buffer] && rsp_invalidating;
+        crossed_q[alloc_buffer] <= cross_capture[alloc_buffer] && rsp_invalidating;
         txn_id_q[alloc_buffer] <= alloc_txn_id_i;
         line_q[alloc_buffer] <= alloc_line_i;
         beats_q[alloc_buffer] <= beat_count_t'(write_target[alloc_buffer]);
@@ -381,12 +448,28 @@ module slh_cluster_wb
     end
   end
 
+  // A quarantined pair gets no new snoop until its late answer is in, so the
+  // mark lasts at least as long as the quarantine
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timed_out_q <= '0;
+    end else begin
+      if (snp_valid_i) begin
+        timed_out_q[snp_i.id] <= 1'b0;
+      end
+      if (timeout_valid_i) begin
+        timed_out_q[timeout_id_i] <= 1'b1;
+      end
+    end
+  end
+
   // Line to the tracker, one cycle after the read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_superseded_o <= 1'b0;
     end else if (buf_read_i) begin
-      buf_superseded_o <= superseded_q[read_buffer] || (cross_capture[read_buffer] && rsp_invalidating);
+      buf_superseded_o <= (superseded_q[read_buffer] && !revoke[read_buffer])
+                        || (cross_capture[read_buffer] && rsp_invalidating);
     end
   end
 
@@ -412,11 +495,23 @@ module slh_cluster_wb
   `SLH_ASSERT(read_index_in_range, buf_read_i |-> 32'(buf_index_i) < LineBuffers)
   `SLH_ASSERT(replay_buffer_held, replay_q |-> in_use_q[replay_buf_q])
   `SLH_ASSERT(one_sdat_source, !(replay_emit && defer_pop))
+  `SLH_ASSERT(release_in_place_on_match,
+              release_now |-> cross_match[release_buf] && !hold_q[release_buf])
+  `SLH_ASSERT(late_answer_not_crossed, rsp_snoop && rsp_late |-> !crossing)
+  `SLH_ASSERT(crossing_supersedes, (crossed_q & ~superseded_q) == '0)
+  `SLH_ASSERT(timeout_before_read, (revoke & consumed_q) == '0)
+  `SLH_ASSERT(no_timeout_while_capturing, (revoke & cross_capture) == '0)
+  `SLH_ASSERT(timeout_not_with_snoop, timeout_valid_i && snp_valid_i |-> snp_i.id != timeout_id_i)
   `SLH_ASSERT_KNOWN(alloc_valid_known, alloc_valid_i)
   `SLH_ASSERT_KNOWN(read_known, buf_read_i)
   `SLH_COVER(crossing_invalidating, crossing && rsp_invalidating)
   `SLH_COVER(crossing_shared, crossing && !rsp_invalidating)
   `SLH_COVER(crossing_while_arriving, crossing && ((cross_match & complete_o) == '0))
   `SLH_COVER(replay_deferred_data, defer_push)
+  `SLH_COVER(late_answer_meets_writeback,
+             rsp_snoop && rsp_late && !rsp_i.data && (cross_match != '0))
+  `SLH_COVER(crossing_revoked, revoke != '0)
+  `SLH_COVER(crossing_in_place, release_now)
+  `SLH_COVER(crossing_held, crossing && !release_now)
 
 endmodule

@@ -251,7 +251,10 @@ module slh_hn_top
         .srsp_valid_o        (srsp_valid[c]),
         .srsp_o              (srsp[c]),
         .sdat_valid_o        (sdat_valid[c]),
-        .sdat_o              (sdat[c])
+        .sdat_o              (sdat[c]),
+        .timeout_valid_i     (snoop_timeout_event),
+        .timeout_clusters_i  (snoop_log.clusters),
+        .timeout_id_i        (snoop_log.id)
     );
   end
 
