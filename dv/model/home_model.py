@@ -275,12 +275,14 @@ class HomeModel:
 
     # Snoops, with the port's write-back crossing
 
-    def snoop(self, cluster, line, opcode):
+    def snoop(self, cluster, line, opcode, late=False):
+        """A late answer reaches the port after its round timed out, so it
+        passes unchanged and never supersedes a write-back."""
         self.snoop_count += 1
         state = self.copy_state(cluster, line)
         pending = self.port_writes[cluster].get(line)
         answer = snoop_answer(state, opcode, self.copy_data(cluster, line))
-        if pending is not None and not pending.superseded:
+        if pending is not None and not pending.superseded and not late:
             if opcode == Snp.SHARED:
                 answer = SnoopAnswer(answer.state, pending.data, False)
             else:
@@ -408,7 +410,7 @@ class HomeModel:
     def round_snoop(self, cluster, line, opcode, outcome):
         """One target of a round. A late target changes its own state, but its
         answer never reaches the home in time."""
-        answer = self.snoop(cluster, line, opcode)
+        answer = self.snoop(cluster, line, opcode, late=cluster in self.late)
         outcome.snoops[cluster] = opcode
         if cluster in self.late:
             outcome.timed_out.add(cluster)
