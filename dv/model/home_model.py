@@ -537,10 +537,13 @@ class HomeModel:
         if entry is None:
             return
         owner = entry.owner
+        before = (set(entry.presence), owner)
         if owner is not None and owner != cluster:
             answer = self.round_snoop(owner, line, Snp.CLEAN_INVALID, outcome)
             if answer.data is not None and answer.pass_dirty:
                 self.write_poc(line, answer.data, region)
+            if self.finish_timeout(cluster, line, entry, before, outcome):
+                return
             entry.presence.discard(owner)
         entry.owner = None
         if not entry.presence:
@@ -561,10 +564,13 @@ class HomeModel:
         entry = self.filter.entry(line)
         if entry is None:
             return
+        before = (set(entry.presence), entry.owner)
         for other in sorted(entry.presence - {cluster}):
             answer = self.round_snoop(other, line, Snp.CLEAN_INVALID, outcome)
             if keep_dirty and answer.data is not None and answer.pass_dirty:
                 self.write_poc(line, answer.data, region)
+        if self.finish_timeout(cluster, line, entry, before, outcome):
+            return
         self.filter.remove(line)
 
     def clean_invalid(self, cluster, line, region, outcome):
