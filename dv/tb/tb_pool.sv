@@ -359,13 +359,21 @@ module tb_pool
     assign ended = 32'(io_b_valid[p] && io_b_ready[p]) +
         32'(io_r_valid[p] && io_r_ready[p] && io_r[p].last);
 
+    // AWs taken whose last W beat is not yet in
+    int unsigned w_open;
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         outstanding <= 0;
+        w_open <= 0;
       end else begin
         outstanding <= outstanding + started - ended;
+        w_open <= w_open + 32'(io_aw_valid[p] && io_aw_ready[p]) -
+            32'(io_w_valid[p] && io_w_ready[p] && io_w[p].last);
       end
     end
+
+    `TB_POOL_CHECK(w_after_aw, w_open == 0 |-> !io_w_ready[p])
 
     `TB_POOL_CHECK(b_stable, io_b_valid[p] && !io_b_ready[p] |=> io_b_valid[p] && $stable(io_b[p]))
     `TB_POOL_CHECK(r_stable, io_r_valid[p] && !io_r_ready[p] |=> io_r_valid[p] && $stable(io_r[p]))
