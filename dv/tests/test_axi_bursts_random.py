@@ -14,6 +14,8 @@ from model.encodings import AxiResp, line_of
 BACKPRESSURE_CYCLES = 16_000
 QUIET_CYCLES = 8_000
 CLUSTER_LINES = 48
+HOT_CYCLES = 10_000
+HOT_KINDS = [("incr", 50), ("narrow", 15), ("wrap", 20), ("fixed", 15)]
 
 
 def groups(cluster_lines):
@@ -79,3 +81,32 @@ async def test_axi_bursts_random(dut):
     unmapped = line_of(UNMAPPED_BASE)
     lines = [line for line in env.scoreboard.lines() if not unmapped <= line < unmapped + 4096]
     await final_image(env, lines=lines, sample=400, rng=random.Random(env.seed))
+
+
+@cocotb.test()
+async def test_axi_bursts_hot_lines(dut):
+    """Short bursts of all four ports and the clusters on eight lines, so
+    that pieces of different bursts meet on every line and the ports hold
+    pieces back behind their own."""
+    env = await start(dut, seed=233, watchdog=40_000)
+    env.track_model = False
+    hot = [shared_line(900 + index) for index in range(8)]
+    env.watch_lines(hot)
+    drivers = attach(env)
+    for port in env.ports:
+        port.backpressure(seed=env.seed * 16 + port.index, busy=0.15)
+    end = env.cycle + HOT_CYCLES
+    clusters = [ClusterTraffic(env, cluster, hot, 2330 + cluster, workers=2, gap=(0, 8)) for cluster in range(4)]
+    ports = [BurstTraffic(env, drivers[port], [(hot, 1)], 2334 + port, workers=8, ids=2, kinds=HOT_KINDS,
+                          cluster_lines=hot) for port in range(4)]
+    tasks = [cocotb.start_soon(agent.run(end)) for agent in clusters + ports]
+    for task in tasks:
+        await task
+    await env.quiesce(limit=20_000)
+    shapes, _ = shape_summary(ports)
+    multi = sum(count for shape, count in shapes.items() if shape[3])
+    env.log.info(f"cluster requests {[traffic.requests for traffic in clusters]}, bursts "
+                 f"{[traffic.done for traffic in ports]}, {multi} over several lines")
+    if min(traffic.done for traffic in ports) < 40 or min(traffic.requests for traffic in clusters) < 50:
+        env.fail("too little traffic of some kind")
+    await final_image(env)
