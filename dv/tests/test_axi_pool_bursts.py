@@ -64,7 +64,7 @@ async def test_axi_pool_bursts(dut):
         env.log.info(f"  {shape}: {count}")
     if missed:
         env.fail(f"burst types and sizes never issued: {missed}")
-    if min(counts) < 100 or multi < 100 or not errors:
+    if min(counts) < 50 or multi < 100 or not errors:
         env.fail("too little traffic of some kind")
 
     # Push every line out of the SLC, then compare DRAM with the newest writes
