@@ -26,6 +26,7 @@ class BurstRecord:
         self.burst = burst
         self.ident = ident
         self.beats = []
+        self.beat_cycles = []
         self.bresp = None
         self.first_cycle = None
         self.end_cycle = None
@@ -106,6 +107,7 @@ class BurstPort:
                           f"{self.open_piece[0]}")
         data = int(beat.rdata).to_bytes(BEAT_BYTES, "little")
         record.beats.append((data, int(beat.rresp)))
+        record.beat_cycles.append(self.env.cycle)
         if record.first_cycle is None:
             record.first_cycle = self.env.cycle
         self.open_piece = (record, self.piece_left(record))
@@ -314,11 +316,18 @@ def check_beat_responses(env, record, expected):
 
 
 def check_read_with_model(env, record, expected):
-    """Exact check of a read served alone: every beat's response and data."""
+    """Exact check of a read served alone: every beat's response and data.
+    With R never paused, the beats of a piece come on consecutive cycles."""
     check_beat_responses(env, record, expected.beat_responses)
     for index, ((data, _), want) in enumerate(zip(record.beats, expected.beat_data)):
         if data != want:
             env.fail(f"{record}: beat {index} carried {data.hex()}, expected {want.hex()}")
+    if expected.fault:
+        return
+    for line, first, count in record.burst.pieces():
+        cycles = record.beat_cycles[first:first + count]
+        if cycles != list(range(cycles[0], cycles[0] + count)):
+            env.fail(f"{record}: the beats of its piece on line {line:#x} came at cycles {cycles}")
 
 
 def check_write_with_model(env, record, expected):
