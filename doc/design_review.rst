@@ -3,10 +3,11 @@ Design review
 
 Before design work started, the plan was handed with the requirements to
 reviewers who had no part in it. They worked concrete cases through it and
-reported only faults they could show with a failing case. Every fault below
-is fixed in the design and in the interface specification. The last column
-names the test that covers it, and every test named here is in the
-regression list run by ``make test``.
+reported only faults they could show with a failing case. Every fault of
+the first table is fixed in the design and in the interface specification.
+The later tables have open rows, which the README lists as known issues.
+The last column names the test that covers a row, and every test named
+here is in the regression list run by ``make test``.
 
 Findings on the plan
 --------------------
