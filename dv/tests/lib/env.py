@@ -210,6 +210,10 @@ class Env:
                 self.in_reset = True
                 for agent in self.clusters:
                     agent.drive_idle()
+                # The clusters lost their lines with the reset. Publish that
+                # now, or the first edge after release checks the filter
+                # against copies from before the reset.
+                self.publish_watch()
                 continue
             self.in_reset = False
             activity = int(dut.tb_cluster_activity.value)
@@ -217,13 +221,17 @@ class Env:
                 agent.cycle(self.cycle, (activity >> (5 * agent.index)) & 31)
             if int(dut.tb_error_count.value):
                 self.fail("a testbench assertion failed (see the simulator log)")
-            if self.state_written != self.state_vector:
-                dut.tb_line_state.value = self.state_vector
-                self.state_written = self.state_vector
-            if self.watch_written != (self.address_vector, self.tracked_vector):
-                dut.tb_line_addr.value = self.address_vector
-                dut.tb_line_tracked.value = self.tracked_vector
-                self.watch_written = (self.address_vector, self.tracked_vector)
+            self.publish_watch()
+
+    def publish_watch(self):
+        dut = self.dut
+        if self.state_written != self.state_vector:
+            dut.tb_line_state.value = self.state_vector
+            self.state_written = self.state_vector
+        if self.watch_written != (self.address_vector, self.tracked_vector):
+            dut.tb_line_addr.value = self.address_vector
+            dut.tb_line_tracked.value = self.tracked_vector
+            self.watch_written = (self.address_vector, self.tracked_vector)
 
     def deviation(self, message):
         """A departure from the specification that leaves the line coherent.
