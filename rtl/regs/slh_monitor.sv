@@ -188,7 +188,8 @@ module slh_monitor
 
   // Register updates
   // A clearing write acts as if the register had been zero at the start of the
-  // cycle, so a completion or event folded in that cycle is kept.
+  // cycle, so a completion or event folded in that cycle is kept. The clear
+  // selects after the adders, because the APB address arrives late.
   logic [NumRequesters-1:0] clear_max;
   logic [NumRequesters-1:0] clear_over;
   logic [    NumEvents-1:0] clear_event;
@@ -218,21 +219,27 @@ module slh_monitor
       event_count_q <= '0;
     end else begin
       for (int r = 0; r < NumRequesters; r++) begin
-        latency_t    max_base;
-        over_count_t over_base;
         logic [OverWidth:0] over_sum;
-        max_base  = clear_max[r] ? '0 : max_latency_q[r];
-        over_base = clear_over[r] ? '0 : over_count_q[r];
-        over_sum  = {1'b0, over_base} + (OverWidth + 1)'(fold_over[r]);
-        max_latency_q[r] <= fold_any[r] ? larger(max_base, fold_max[r]) : max_base;
-        over_count_q[r]  <= over_sum[OverWidth] ? '1 : over_sum[OverWidth-1:0];
+        over_sum = {1'b0, over_count_q[r]} + (OverWidth + 1)'(fold_over[r]);
+        if (clear_max[r]) begin
+          max_latency_q[r] <= fold_any[r] ? fold_max[r] : '0;
+        end else if (fold_any[r]) begin
+          max_latency_q[r] <= larger(max_latency_q[r], fold_max[r]);
+        end
+        if (clear_over[r]) begin
+          over_count_q[r] <= over_count_t'(fold_over[r]);
+        end else begin
+          over_count_q[r] <= over_sum[OverWidth] ? '1 : over_sum[OverWidth-1:0];
+        end
       end
       for (int i = 0; i < NumEvents; i++) begin
-        event_count_t                event_base;
-        logic         [EventWidth:0] event_sum;
-        event_base = clear_event[i] ? '0 : event_count_q[i];
-        event_sum  = {1'b0, event_base} + (EventWidth + 1)'(event_step_q[i]);
-        event_count_q[i] <= event_sum[EventWidth] ? '1 : event_sum[EventWidth-1:0];
+        logic [EventWidth:0] event_sum;
+        event_sum = {1'b0, event_count_q[i]} + (EventWidth + 1)'(event_step_q[i]);
+        if (clear_event[i]) begin
+          event_count_q[i] <= event_count_t'(event_step_q[i]);
+        end else begin
+          event_count_q[i] <= event_sum[EventWidth] ? '1 : event_sum[EventWidth-1:0];
+        end
       end
     end
   end
