@@ -123,7 +123,8 @@ Findings on the plan
      - high
      - The sum is corrected. A maintenance line operation has its own hold
        time (Hm), and SLC-only operations release the line once it is in
-       the write queue. The default case is 377 cycles.
+       the write queue. The default case was 377 cycles, and is 383 since
+       the exact terms of LT-1.
      - ``test_latency_random``
    * - DR-13
      - Clean to physical storage held its line through the DRAM write and

@@ -8,7 +8,7 @@ from lib.registers import CLUSTERS, RegionSetting
 from lib.setstress import back_invalidation_rounds, run_set_stress, set_lines
 from lib.steps import SHARED_BASE, SHARED_LIMIT, final_image, start
 
-CLUSTER_BOUND = 377
+CLUSTER_BOUND = 383
 MAINTENANCE = 1 << 8
 CYCLES = 14_000
 

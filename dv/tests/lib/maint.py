@@ -40,7 +40,7 @@ MAINTENANCE = 1 << MAINT_REQUESTER
 
 # Latency bound section: the engine on a region of the four clusters and
 # the engine, for every operation but clean to physical storage
-ENGINE_BOUND = 579
+ENGINE_BOUND = 587
 
 # Line conditions of the coverage table
 CONDITIONS = ("absent", "clean", "dirty_cluster", "dirty_slc", "dirty_both", "shared")
