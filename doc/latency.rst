@@ -438,28 +438,49 @@ catch large regressions. They do not replace the derivation.
      - Requester
      - Maximum (cycles)
      - Bound (cycles)
-   * - ``test_latency_random``
-     - clusters 0, 1, 2, 3
-     - 77, 92, 95, 90
+   * - ``test_latency_worst_case``
+     - cluster 0, the directed worst case
+     - 266
      - 383
+   * - ``test_latency_worst_case_axi``
+     - AXI port 0, the directed worst case
+     - 321
+     - 446
+   * - ``test_latency_random`` and its two seeds
+     - clusters 0 to 3
+     - 100
+     - 383
+   * - ``test_latency_random`` and its two seeds
+     - AXI ports 0 to 2, port 3
+     - 118, 178
+     - 635, 699
+   * - ``test_mixed_random`` and its two seeds
+     - clusters 0 to 3
+     - 149
+     - 739
    * - ``test_dr11_table_swap``
-     - cluster 0 across the swap
-     - 105
-     - 439
-   * - ``test_pool_random``
+     - clusters across the swap
+     - 99
+     - 439 for cluster 0, 383 for the others
+   * - ``test_pool_random`` and its first seed
      - pool AXI ports 0 to 6
-     - 123
-     - 558
-   * - ``test_pool_random``
+     - 122
+     - 662
+   * - ``test_pool_random`` and its first seed
      - pool AXI port 7
-     - 181
-     - 622
+     - 161
+     - 726
+   * - ``test_maint_latency``
+     - maintenance engine, one-line commands other than clean to physical
+       storage, from the start write to the done interrupt
+     - 285
+     - 587
 
-The pool bounds follow the same formula with no back-invalidation term and
-no maintenance term (the engine is in no host mask in that test), seven
-other ports that can reach a line (``P`` = 7), and a slot wait of 63 cycles,
-or 127 for port 7, whose fourth slot goes to maintenance in the pool reset
-table.
+The pool bounds follow the same formula with no back-invalidation term,
+seven other ports that can reach a line (``P`` = 7), and a slot wait of 63
+cycles, or 127 for port 7, whose fourth slot goes to maintenance in the pool
+reset table. The second seed of ``test_pool_random`` is a listed known
+issue, because its ``TermS`` check fails.
 
 The term checks give the largest terms seen. In ``test_latency_worst_case``
 (snoops answered in the contract's last cycle, DRAM reads at exactly 40

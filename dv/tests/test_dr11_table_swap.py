@@ -9,8 +9,8 @@ from lib.steps import expect_equal, final_image, start
 from model.encodings import MAINT_REQUESTER, NUM_SLOTS, reset_slot_owner
 from test_latency_random import CLUSTER_BOUND, regions, run_latency
 
-# Latency bound section, across a table swap: W = 8 x (32 - 24 + 7)
-SWAP_BOUND = 433
+# Latency bound section, across a table swap: W = 8 x (32 - 24 + 7) - 1
+SWAP_BOUND = 439
 OLD_SLOTS = (0, 8, 16, 24)
 NEW_SLOTS = (7, 15, 23, 31)
 AXI_PORT_3 = 7
