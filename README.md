@@ -112,6 +112,7 @@ with the plain `make mutants`.
 | Memory write queue under one read and two writes per slot | never full (16 lines) | at most 11 lines | `make test` (`memory_throughput`) |
 | Regression | all pass | 108 of 108 pass, and the 8 listed known issues fail | `make test` |
 | Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | 99.3% of lines, 98.8% of branches, every unit at least 92.6%, 54 of 54 cover points | `make coverage` |
+| Protocol models | no error, each within five minutes | the message model 4.09 million states in 45 s, the pipeline model 0.88 million in 16 s, on 8 cores | `make model` |
 | Formal proofs | all proved | 9 tasks pass: 5 unbounded proofs and 4 cover tasks | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 44 rows: 39 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Synthesis of hn at full size, 64 MHz | no negative setup slack at the slow and fast corners | 698,921 cells and 30 macros (15.8 mm²), setup slack +0.705 ns slow, +4.388 ns fast | `make synth` |
