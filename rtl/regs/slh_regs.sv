@@ -397,10 +397,7 @@ module slh_regs
                                             (selected == RegLog && log_reg.error));
 
   assign maint_reg_valid_o     = access && (selected == RegMaint);
-  assign maint_reg_o.write     = apb_pwrite_i;
-  assign maint_reg_o.offset    = offset[RegWindowOffsetWidth-1:0];
-  assign maint_reg_o.wdata     = apb_pwdata_i;
-  assign maint_reg_o.strb      = apb_pstrb_i;
+  assign maint_reg_o           = window_reg;
   assign irq_o                 = (irq_status_q & irq_enable_q) != '0;
 
   assign cfg_o.regions         = regions_q;
