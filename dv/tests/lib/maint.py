@@ -3,11 +3,13 @@
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from model.encodings import DIRTY_STATES, LINE_BYTES, MAINT_REQUESTER, NUM_CLUSTERS, Err, State, address_of
+from model.encodings import DIRTY_STATES, LINE_BYTES, MAINT_REQUESTER, NUM_CLUSTERS, NUM_SLOTS, SLOT_CYCLES, Err, \
+    Req, State, address_of
 from model.maint_model import Command, MaintModel, MaintOp
 
-from .registers import IRQ_ENABLE, IRQ_STATUS
+from .registers import IRQ_ENABLE, IRQ_STATUS, STATUS
 from .steps import expect_equal, own_snoops
+from .traffic import ClusterTraffic
 
 MAINT_OP = 0xC00
 MAINT_START_LO = 0xC04
@@ -272,3 +274,57 @@ def region_walk(op, region):
 def way_walk(op, way_mask):
     return Command(MaintOp(op), way_mask=way_mask)
 
+
+# Schedule tables and traffic that keeps every slot owner eligible
+
+def cluster_table(engine_slots=()):
+    """Slot s to cluster s mod 4, and the given slots to the engine. No slot is idle."""
+    return [MAINT_REQUESTER if slot in engine_slots else slot % NUM_CLUSTERS for slot in range(NUM_SLOTS)]
+
+
+# Traffic that runs until it is stopped
+UNTIL_STOPPED = 1 << 40
+
+# Each cluster reads its own lines and evicts them again, so no snoop and no
+# DRAM read slows it once the lines are in the SLC
+OWN_LINES = {
+    State.I: [(Req.READ_SHARED, 100)],
+    State.UC: [(Req.EVICT, 100)],
+    State.SC: [(Req.EVICT, 100)],
+}
+
+
+class BusyOwners:
+    """Every cluster keeps requests queued on lines of its own, so that it is
+    eligible at the start of each slot it owns."""
+
+    def __init__(self, env, lines_of_cluster, seed, workers=4):
+        self.env = env
+        self.agents = [ClusterTraffic(env, cluster, lines, seed + cluster, workers=workers, gap=(0, 0),
+                                      choices=OWN_LINES)
+                       for cluster, lines in enumerate(lines_of_cluster)]
+        self.tasks = []
+
+    def start(self):
+        self.tasks = [cocotb.start_soon(agent.run(UNTIL_STOPPED)) for agent in self.agents]
+
+    async def stop(self):
+        for agent in self.agents:
+            agent.stopped = True
+        for task in self.tasks:
+            await task
+        await self.env.quiesce()
+
+    @property
+    def requests(self):
+        return sum(agent.requests for agent in self.agents)
+
+
+async def wait_for_slot(env, slot):
+    """Return during the given slot of the active frame, as STATUS shows it."""
+    while True:
+        current = (await env.regs.read(STATUS) >> 8) & (NUM_SLOTS - 1)
+        if current == slot:
+            return
+        ahead = ((slot - current) % NUM_SLOTS) * SLOT_CYCLES
+        await env.cycles(max(1, ahead - 2 * SLOT_CYCLES))
