@@ -4,15 +4,28 @@ import random
 
 import cocotb
 
-from lib.maint import DONE, Maintenance, by_address, region_walk, way_walk
+from lib.latency import ADMISSION, BACK_INVALIDATION, HOLD, MAINTENANCE_HOLD, RETIRE_ALLOWANCE, WRITE_QUEUE_WAIT
+from lib.maint import DONE, UNTIL_STOPPED, Maintenance, by_address, region_walk, way_walk
 from lib.steps import best_effort_line, expect_equal, final_image, shared_line, start
 from lib.traffic import ClusterTraffic, IoTraffic
-from model.encodings import LINE_BYTES, Req, State, address_of
-from model.maint_model import MaintOp
+from model.encodings import FRAME_CYCLES, LINE_BYTES, NUM_CLUSTERS, NUM_IO_PORTS, Req, State, address_of
+from model.maint_model import BY_ADDRESS, MaintOp
 
-CYCLES = 30_000
+COMMANDS = 8
 MAX_RANGE = 6
-MIN_COMMANDS = 8
+WALK_SETS = 256
+SET_READ_CYCLES = 3
+
+# One engine line operation on these lines, from eligibility to completion.
+# The engine owns slot 31 alone, every cluster and AXI port can reach the
+# lines and the AXI ports write them partially, so W = 255 and
+# P = 8, and Wp counts once.
+ENGINE_LINE_BOUND = (FRAME_CYCLES - 1 + ADMISSION + (NUM_CLUSTERS + NUM_IO_PORTS) * HOLD + BACK_INVALIDATION
+                     + MAINTENANCE_HOLD + WRITE_QUEUE_WAIT)
+# The first line is offered two cycles after the start write and done rises
+# two edges after the last line completes. In the worst case each line waits
+# for the one before to free the engine's reserved tracker entry.
+COMMAND_EDGES = 4
 
 # Lines that are only read, so that an invalidate can run on them under traffic
 READ_ONLY = {
@@ -38,16 +51,21 @@ def random_command(rng, lines, read_only):
     return way_walk(rng.choice((MaintOp.SLC_CLEAN_WAYS, MaintOp.SLC_CLEAN_INVALID_WAYS)), ways)
 
 
+def command_bound(lines):
+    return COMMAND_EDGES + lines * (ENGINE_LINE_BOUND + RETIRE_ALLOWANCE)
+
+
 @cocotb.test()
 async def test_maint_traffic(dut):
     """Random commands run back to back while the clusters and the AXI
     ports read and write the same lines, with the coherence order checks
-    on. Every command must end without error and by-address commands must
-    count every line. Then, alone, a clean to physical storage must leave
-    the newest value of every line in DRAM in the cycle it reports done,
-    and an SLC clean and invalidate of a region must make every read of
-    that region miss the SLC."""
-    env = await start(dut, seed=66, watchdog=CYCLES + 120_000)
+    on. Every command must end without error, and by-address commands must
+    count every line and end within the engine's bound for each line. An
+    SLC walk takes at least three cycles a set. Then, alone, a clean to
+    physical storage must leave the newest value of every line in DRAM in
+    the cycle it reports done, and an SLC clean and invalidate of a region
+    must make every read of that region miss the SLC."""
+    env = await start(dut, seed=66, watchdog=300_000)
     env.track_model = False
     rng = random.Random(env.seed)
     maint = Maintenance(env)
@@ -57,7 +75,10 @@ async def test_maint_traffic(dut):
     read_only = [shared_line(340 + index) for index in range(8)]
     io_lines = [best_effort_line(2 * index) for index in range(24)]
     env.watch_lines(lines + read_only)
-    end = env.cycle + CYCLES
+    # The engine owns one slot in 32, so under this traffic a walk that finds
+    # many lines runs one line a frame, and the traffic lasts as long as the
+    # commands do
+    end = UNTIL_STOPPED
     agents = [ClusterTraffic(env, cluster, lines, 660 + cluster, workers=2, gap=(0, 16)) for cluster in range(4)]
     agents += [ClusterTraffic(env, cluster, read_only, 670 + cluster, gap=(0, 40), choices=READ_ONLY)
                for cluster in range(2)]
@@ -67,28 +88,31 @@ async def test_maint_traffic(dut):
                for port in range(2, 4)]
     tasks = [cocotb.start_soon(agent.run(end)) for agent in agents]
 
-    commands = 0
     lines_done = 0
-    while env.cycle < end:
+    for _ in range(COMMANDS):
         command = random_command(rng, lines, read_only)
         await maint.start(command)
-        cycles = await maint.wait_done(limit=30_000)
+        cycles = await maint.wait_done(limit=60_000)
         status = await maint.status()
         count, errors, _, _ = await maint.counters()
-        expect_equal(env, f"{command.describe()}: status", status, DONE)
-        expect_equal(env, f"{command.describe()}: errors", errors, 0)
-        if command.op <= MaintOp.INVALIDATE:
-            expect_equal(env, f"{command.describe()}: lines", count, command.last - command.first + 1)
-        commands += 1
+        what = command.describe()
+        expect_equal(env, f"{what}: status", status, DONE)
+        expect_equal(env, f"{what}: errors", errors, 0)
+        if command.op in BY_ADDRESS:
+            expect_equal(env, f"{what}: lines", count, command.last - command.first + 1)
+            if cycles > command_bound(count):
+                env.fail(f"{what} took {cycles} cycles, over {command_bound(count)} for {count} lines")
+        elif cycles < WALK_SETS * SET_READ_CYCLES:
+            env.fail(f"{what} took {cycles} cycles, under three cycles for each of {WALK_SETS} sets")
         lines_done += count
-        env.log.info(f"{command.describe()}: {count} lines in {cycles} cycles")
+        env.log.info(f"{what}: {count} lines in {cycles} cycles")
         await env.cycles(rng.randint(0, 200))
+    for agent in agents:
+        agent.stopped = True
     for task in tasks:
         await task
-    env.log.info(f"{commands} commands, {lines_done} line operations, {env.scoreboard.writes} writes, "
+    env.log.info(f"{COMMANDS} commands, {lines_done} line operations, {env.scoreboard.writes} writes, "
                  f"{env.scoreboard.reads} checked reads")
-    if commands < MIN_COMMANDS:
-        env.fail(f"only {commands} maintenance commands ran under traffic")
 
     # Alone: clean to physical storage of every written line
     await env.quiesce()
