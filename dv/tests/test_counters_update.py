@@ -1,12 +1,12 @@
-"""When the slot counters and OVER_COUNT take an event, and what a read or a clearing write sees of it."""
+"""When the counters take their events, and what reads and clearing writes see of them."""
 
 import cocotb
 
 from lib.latency import CLUSTER_ELIGIBLE, PIN_DELAY
 from lib.maint import BUSY, CMD_START, DONE, MAINT_CMD, MAINT_ERRORS, MAINT_LINES, Maintenance, by_address
-from lib.registers import BOUND, IDLE_SLOTS, OVER_COUNT, RECLAIMED_SLOTS, STATUS
-from lib.steps import UNMAPPED_BASE, expect_equal, shared_line, start
-from model.encodings import FRAME_CYCLES, NUM_SLOTS, SLOT_CYCLES, Err, Req, line_of, reset_slot_owner
+from lib.registers import BOUND, IDLE_SLOTS, OVER_COUNT, RECLAIMED_SLOTS, SNOOPS_SENT, STATUS
+from lib.steps import UNMAPPED_BASE, cluster_step, expect_equal, shared_line, start
+from model.encodings import FRAME_CYCLES, NUM_SLOTS, SLOT_CYCLES, Err, Req, line_of, reset_slot_owner, tagged_line
 from model.maint_model import MaintOp
 from test_monitors import ApbAccesses
 
@@ -204,6 +204,45 @@ async def over_count_timing(env, accesses):
         env.fail(f"the OVER_COUNT cases {sorted(wanted - cases)} were never reached")
 
 
+async def snoop_count_timing(env, accesses):
+    """A ReadShared of cluster 1 snoops cluster 0, the owner. SNOOPS_SENT
+    takes the snoop as an event of the cycle it is on the pins."""
+    regs = env.regs
+    cases = set()
+    for trial in range(2 * SLOT_CYCLES):
+        line = shared_line(70 + trial)
+        await cluster_step(env, 0, Req.READ_UNIQUE, line, store=tagged_line(0x82, trial, line))
+        await env.quiesce()
+        await env.cycles(trial // 2)
+        await regs.write(SNOOPS_SENT, 0)
+        clearing = trial % 2 == 1
+        before = len(env.snoops)
+        txn = env.clusters[1].request(Req.READ_SHARED, line)
+        samples = []
+        while len(env.snoops) == before or samples[-1][0] < env.snoops[before][1].cycle + (1 if clearing else 4):
+            if clearing:
+                _, cycle = await access(env, accesses, regs.write(SNOOPS_SENT, 0))
+                samples.append((cycle, None))
+            else:
+                value, cycle = await access(env, accesses, regs.read(SNOOPS_SENT))
+                samples.append((cycle, value))
+        await txn.finished.wait()
+        snooped = env.snoops[before][1].cycle
+        if clearing:
+            last = samples[-1][0]
+            expect_equal(env, f"SNOOPS_SENT after a clear {last - snooped} cycles after the snoop",
+                         await regs.read(SNOOPS_SENT), int(last - KEPT_BEFORE <= snooped))
+            cases.add(("write", last - snooped))
+        else:
+            for cycle, value in samples:
+                expect_equal(env, f"SNOOPS_SENT read {cycle - snooped} cycles after the snoop", value,
+                             int(cycle - SEEN_AFTER >= snooped))
+                cases.add(("read", cycle - snooped))
+    wanted = {("write", 1), ("write", 2), ("read", 1), ("read", 2)}
+    if not wanted <= cases:
+        env.fail(f"the SNOOPS_SENT cases {sorted(wanted - cases)} were never reached")
+
+
 async def maintenance_carry(env, accesses, clock):
     """A command over 0x140 lines in no region. Every line fails with cause 3.
     MAINT_LINES and MAINT_ERRORS only grow while the count passes 0xFF, and
@@ -280,6 +319,7 @@ async def test_counters_update(dut):
     await idle_slot_carry(env, accesses, clock)
     await probe_slots(env, accesses, clock)
     await over_count_timing(env, accesses)
+    await snoop_count_timing(env, accesses)
     await maintenance_carry(env, accesses, clock)
     accesses.running = False
     env.finish()
