@@ -4,10 +4,12 @@ import cocotb
 
 from lib.latency import ADMISSION, MAINTENANCE_HOLD, RETIRE_ALLOWANCE
 from lib.maint import BUSY, DONE, MAINT_LINES, BusyOwners, Maintenance, by_address, cluster_table, wait_for_slot
-from lib.registers import IDLE_SLOTS, RECLAIMED_SLOTS
+from lib.registers import IDLE_SLOTS, MAX_LATENCY, MONITOR_STRIDE, RECLAIMED_SLOTS
 from lib.steps import cluster_step, expect_equal, final_image, own_snoops, shared_line, start
-from model.encodings import FRAME_CYCLES, NUM_CLUSTERS, NUM_SLOTS, SLOT_CYCLES, Req, tagged_line
+from model.encodings import FRAME_CYCLES, MAINT_REQUESTER, NUM_CLUSTERS, NUM_SLOTS, SLOT_CYCLES, Req, tagged_line
 from model.maint_model import MaintOp
+from test_counters_update import find_slot_clock
+from test_monitors import ApbAccesses
 
 COMMAND_LINES = 8
 FROZEN_FRAMES = 6
@@ -19,6 +21,8 @@ ENGINE_SLOT = NUM_SLOTS - 1
 # line operation waits at most for the next slot start, then admission, its
 # hold on the line and the retire allowance of its tracker entry
 IDLE_LINE_BOUND = SLOT_CYCLES - 1 + ADMISSION + MAINTENANCE_HOLD + RETIRE_ALLOWANCE
+# The first line is offered, and eligible, two cycles after the start write
+OFFER_DELAY = 2
 
 
 def owner_lines(cluster):
@@ -54,6 +58,9 @@ async def test_maint_no_slot(dut):
     that slot away, and finishes in reclaimed slots once the clusters stop."""
     env = await start(dut, seed=80, watchdog=80_000)
     regs = env.regs
+    accesses = ApbAccesses(env)
+    clock = await find_slot_clock(env, accesses)
+    accesses.running = False
     maint = Maintenance(env)
     await maint.enable_done_irq()
     lines = [shared_line(index) for index in range(COMMAND_LINES)]
@@ -74,6 +81,7 @@ async def test_maint_no_slot(dut):
     # No slot of its own and none to reclaim: nothing runs
     started = env.cycle
     await maint.start(command)
+    eligible = maint.start_cycle + OFFER_DELAY
     for frame in range(FROZEN_FRAMES):
         await env.cycles(FRAME_CYCLES)
         expect_equal(env, f"MAINT_LINES after {frame + 1} frames without a slot", await regs.read(MAINT_LINES), 0)
@@ -87,6 +95,7 @@ async def test_maint_no_slot(dut):
     # the middle of the frame
     await regs.set_shadow_table(cluster_table(engine_slots=(ENGINE_SLOT,)))
     await regs.swap()
+    first_slot = env.cycle - (env.cycle - clock.frame_start) % FRAME_CYCLES + ENGINE_SLOT * SLOT_CYCLES
     await wait_for_slot(env, SAMPLE_SLOT)
     middle = env.cycle
     expect_equal(env, "MAINT_LINES in the first frame with slot 31", await regs.read(MAINT_LINES), 0)
@@ -123,6 +132,14 @@ async def test_maint_no_slot(dut):
         expect_equal(env, f"snoops of {line:#x}", own_snoops(env, started, env.cycle, line),
                      line_result.outcome.snoops)
     env.check_copies_against_model(lines)
+
+    # The first line waited from its offer to the first slot 31, and no
+    # later line waited as long
+    longest = await regs.read(MAX_LATENCY + MONITOR_STRIDE * MAINT_REQUESTER)
+    low, high = first_slot + 1 - eligible, first_slot + ADMISSION + MAINTENANCE_HOLD - eligible
+    if not low <= longest <= high:
+        env.fail(f"MAX_LATENCY[8] is {longest}, outside {low} to {high} for the first line's wait")
+    env.log.info(f"MAX_LATENCY[8] {longest}, first line admitted {first_slot - eligible} cycles after its offer")
     env.track_model = True
     await maint.probe(0, [line for line in lines if not maint.model.dirty_in_cluster(line)])
     await final_image(env)
