@@ -1,12 +1,15 @@
-"""A maintenance command while the engine owns no slot and no slot is idle."""
+"""A maintenance command while the engine owns no slot."""
 
 import cocotb
 
 from lib.latency import ADMISSION, MAINTENANCE_HOLD, RETIRE_ALLOWANCE
-from lib.maint import BUSY, DONE, MAINT_LINES, BusyOwners, Maintenance, by_address, cluster_table, wait_for_slot
+from lib.maint import BUSY, DONE, MAINT_LINES, UNTIL_STOPPED, BusyOwners, Maintenance, by_address, cluster_table, \
+    wait_for_slot
 from lib.registers import IDLE_SLOTS, MAX_LATENCY, MONITOR_STRIDE, RECLAIMED_SLOTS
-from lib.steps import cluster_step, expect_equal, final_image, own_snoops, shared_line, start
-from model.encodings import FRAME_CYCLES, MAINT_REQUESTER, NUM_CLUSTERS, NUM_SLOTS, SLOT_CYCLES, Req, tagged_line
+from lib.steps import best_effort_line, cluster_step, expect_equal, final_image, own_snoops, shared_line, start
+from lib.traffic import IoTraffic
+from model.encodings import FRAME_CYCLES, MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, NUM_REQUESTERS, NUM_SLOTS, \
+    SLOT_CYCLES, Req, tagged_line
 from model.maint_model import MaintOp
 from test_counters_update import find_slot_clock
 from test_monitors import ApbAccesses
@@ -143,3 +146,61 @@ async def test_maint_no_slot(dut):
     env.track_model = True
     await maint.probe(0, [line for line in lines if not maint.model.dirty_in_cluster(line)])
     await final_image(env)
+
+
+SHARE_LINES = 64
+SHARE_FRAMES = 8
+BUSY_CLUSTERS = 2
+# Line operations that can be admitted and not yet completed: the engine's
+# reserved tracker entry and the three of the shared pool
+IN_FLIGHT = 4
+
+
+@cocotb.test()
+async def test_maint_reclaimed_share(dut):
+    """Clusters 0 and 1 keep their slots, clusters 2 and 3 send nothing, so
+    their slots are reclaimed, and the four AXI ports are backlogged. The
+    engine owns no slot and runs only in reclaimed slots, where the
+    round-robin arbiter gives it at least one of every nine."""
+    env = await start(dut, seed=81, watchdog=60_000)
+    env.track_model = False
+    regs = env.regs
+    maint = Maintenance(env)
+    await maint.enable_done_irq()
+    lines = [shared_line(1024 + index) for index in range(SHARE_LINES)]
+
+    owners = BusyOwners(env, [owner_lines(cluster) for cluster in range(BUSY_CLUSTERS)], seed=810)
+    ports = [IoTraffic(env, port, [best_effort_line(64 * port + index) for index in range(24)], 820 + port,
+                       workers=16) for port in range(NUM_IO_PORTS)]
+    await regs.set_shadow_table(cluster_table())
+    await regs.swap()
+    owners.start()
+    tasks = [cocotb.start_soon(port.run(UNTIL_STOPPED)) for port in ports]
+    await env.cycles(2 * FRAME_CYCLES)
+
+    await regs.write(IDLE_SLOTS, 0)
+    await regs.write(RECLAIMED_SLOTS, 0)
+    await maint.start(by_address(MaintOp.CLEAN_POC, lines[0], lines[-1]))
+    await env.cycles(SHARE_FRAMES * FRAME_CYCLES)
+    done = await regs.read(MAINT_LINES)
+    reclaimed = await regs.read(RECLAIMED_SLOTS)
+    idle = await regs.read(IDLE_SLOTS)
+    env.log.info(f"{SHARE_FRAMES} frames: {idle} idle and {reclaimed} reclaimed slots, {done} lines done")
+
+    idle_owned = (NUM_CLUSTERS - BUSY_CLUSTERS) * NUM_SLOTS // NUM_CLUSTERS * SHARE_FRAMES
+    if idle < idle_owned:
+        env.fail(f"only {idle} idle slots, but clusters 2 and 3 alone leave {idle_owned}")
+    if done > reclaimed:
+        env.fail(f"{done} lines done in {reclaimed} reclaimed slots, and the engine owns no slot")
+    fair = reclaimed // NUM_REQUESTERS - IN_FLIGHT
+    if done < fair:
+        env.fail(f"{done} lines done in {reclaimed} reclaimed slots, under the round-robin share of {fair}")
+
+    for port in ports:
+        port.stopped = True
+    for task in tasks:
+        await task
+    await owners.stop()
+    await maint.wait_done()
+    expect_equal(env, "MAINT_LINES and MAINT_ERRORS", (await maint.counters())[:2], (SHARE_LINES, 0))
+    await final_image(env, sample=64, rng=env.rng)
