@@ -1335,11 +1335,11 @@ the slot owner is admitted if it is eligible. Otherwise the slot is
 reclaimed and a round-robin arbiter admits one eligible requester. At most
 one transaction is admitted per slot.
 
-A requester is eligible when its oldest pending request is complete (write
-data is in the port and the response room is reserved) and it has a free
-tracker entry of the right kind. Tracker entries are partitioned as below.
-For its own slot a requester counts only its reserved entries, and for a
-reclaimed slot it may also use the shared pool.
+Only the oldest pending request of a requester (its head) can be admitted.
+A requester is eligible when its head is complete (write data is in the port
+and the response room is reserved), the head's region lookup is done (see
+`Regions`_) and it has a free tracker entry that the head may take. Tracker
+entries are partitioned as below.
 
 .. list-table:: Tracker entries
    :header-rows: 1
@@ -1354,6 +1354,43 @@ reclaimed slot it may also use the shared pool.
    * - pool
      - AXI port ``p``: entry p. Maintenance: entry 8.
      - 9 to 15
+
+Which entries a head may take depends on its class and on the slot.
+
+.. list-table:: Entries a head may take
+   :header-rows: 1
+
+   * - Class of the head
+     - Owned slot
+     - Reclaimed slot
+   * - Best-effort
+     - Own reserved entries
+     - Own reserved entries, then the pool
+   * - Time-critical
+     - Own reserved entries, within the cluster's limit
+     - Own reserved entries, within the cluster's limit
+
+A time-critical head never takes a pool entry. For a cluster, the limit is
+the cluster's field of ``TC_ENTRIES`` (1 or 2, reset 2). A time-critical
+head of cluster ``c`` may take a reserved entry only while fewer than
+``TC_ENTRIES`` of the cluster's two reserved entries hold time-critical
+transactions. An entry holds a time-critical transaction from the
+admission of that transaction until it retires. With the limit at 1, the
+other reserved entry stays open to best-effort heads. AXI ports and the
+maintenance engine have one reserved entry each, so no limit applies to
+them. The admitted transaction takes the lowest-numbered free entry it may
+take, reserved entries before the pool.
+
+For example, cluster 1 has a time-critical ReadShared in entry 2 and
+``TC_ENTRIES`` holds 1 for it. Its next head is a time-critical ReadUnique.
+Entry 3 is free, but the head is not eligible, in its own slots or in
+reclaimed ones, until entry 2 retires. Had the head been best-effort, it
+would have been eligible for entry 3 in cluster 1's next slot, and for entry
+3 or a free pool entry in a reclaimed slot.
+
+Lowering a limit does not affect transactions already admitted. A cluster
+that holds more time-critical transactions than its new limit admits no
+further time-critical head until enough of them retire.
 
 An entry is busy from admission until its transaction retires. It retires
 after its last response beat, its CompAck (or CompAck timeout), its
@@ -1381,15 +1418,27 @@ admitted before are not affected.
 Regions
 ~~~~~~~
 
-The region lookup follows admission. A region matches an address when it is
-enabled and ``base <= addr[39:12] <= limit``. The lowest-numbered match
-wins. An address in no region is answered with ``ErrDecode`` (DECERR). A
-requester outside the winning region's host mask is answered with
-``ErrNonData`` (SLVERR). Both have no side effect. All regions are disabled
-after reset, so every access fails until software programs a region. A
-transaction keeps the attributes of its lookup, and a region written while
-transactions are in flight affects only later admissions. Because a region
-is written in several registers, software disables it while changing it.
+A region matches an address when it is enabled and ``base <= addr[39:12] <=
+limit``. The lowest-numbered match wins. An address in no region is
+answered with ``ErrDecode`` (DECERR). A requester outside the winning
+region's host mask is answered with ``ErrNonData`` (SLVERR). Both have no
+side effect. All regions are disabled after reset, so every access fails
+until software programs a region.
+
+The region of a head is looked up before admission. In every cycle the head
+of each requester is compared against the region table, and the result is
+registered. A head that appears in cycle ``h`` is therefore eligible in cycle
+``h + 1`` at the earliest. A transaction admitted in cycle ``s`` keeps the
+result registered at the end of cycle ``s - 1``, which was computed from the
+table as it stood in that cycle. So an APB write whose access phase is in
+cycle ``w`` applies to every transaction admitted in cycle ``w + 2`` or later,
+and a transaction admitted in ``w + 1`` or earlier keeps the old attributes
+for its whole life. A head that waits while the table changes is looked up
+again in every cycle, and its class and eligibility follow the table.
+
+A head is time-critical when it hits a region whose time-critical bit is
+set and its requester is in that region's host mask. Every other head is
+best-effort, including those answered with an error.
 
 The way mask limits the SLC ways a fill of that region may use. A way mask
 of 0 is legal, and such a region never allocates in the SLC. Best-effort
@@ -1400,6 +1449,30 @@ for a back-invalidation counts as pending work. For example, a cluster read
 whose region allows SLC way 0 only, and whose filter victim sits in way 0,
 does not allocate, and the victim line stays in way 0.
 
+Changing a region
+~~~~~~~~~~~~~~~~~
+
+A region is written in several registers, and transactions admitted under
+its old attributes can still be live for a while. ``REGION_BUSY`` bit ``r``
+reads 1 while any tracker entry holds a transaction whose lookup hit region
+``r``, whether it was answered with an error or not. The bit is set in the
+cycle after the admission and clears at most two cycles after the last such
+transaction retires. To change the base, limit or attributes of region
+``r``, software:
+
+1. writes ``REGION_CTRL[r]`` with the enable bit 0,
+2. reads ``REGION_BUSY`` until bit ``r`` is 0,
+3. writes the new base, limit and attributes,
+4. writes ``REGION_CTRL[r]`` with the enable bit 1.
+
+After step 2 no transaction admitted under the old attributes is live, so a
+transaction admitted under the new class never waits on a line behind one
+admitted under the old class. Heads that reach admission between steps 1
+and 4 are answered as the table then stands (``ErrDecode``, unless another
+enabled region matches). The earliest read of step 2 has its access phase
+two cycles after the write of step 1, which is in time for the last
+transaction admitted under the old attributes.
+
 Maintenance engine
 ------------------
 
@@ -1407,8 +1480,8 @@ The maintenance engine is requester 8. Software gives it one command at a
 time through the registers at 0xC00, and the engine turns the command into
 line operations. Each line operation is an ordinary transaction of requester
 8. It is admitted in the engine's slots (slot 31 of both reset tables) or in
-reclaimed slots, runs in the engine's reserved tracker entry or a pool
-entry, is checked against the region table and is serialized with every
+reclaimed slots, runs in the engine's reserved tracker entry (or a pool
+entry, when it is best-effort), is checked against the region table and is serialized with every
 other transaction on its line. The engine keeps several line operations in
 flight, never two on one line, and issues them in walk order.
 
@@ -1768,6 +1841,17 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
      - ``IRQ_ENABLE``
      - RW
      - Same bits as ``IRQ_STATUS``, reset 0
+   * - 0x030
+     - ``TC_ENTRIES``
+     - RW
+     - [2c+1:2c] how many of cluster ``c``'s reserved entries may hold
+       time-critical transactions at once, 1 or 2, reset 2 (0xAA). A write
+       of 0 or 3 leaves that field unchanged. No effect in the pool build.
+   * - 0x034
+     - ``REGION_BUSY``
+     - RO
+     - [15:0] bit ``r`` is 1 while a transaction admitted under region
+       ``r`` is live (see `Changing a region`_)
    * - 0x100 + 4s
      - ``SHADOW_SLOT[s]``, s = 0 to 31
      - RW
@@ -1904,29 +1988,30 @@ At the cluster pins both ends can be seen.
   the pins in cycle ``d + 1``.
 * A request that is on the pins in cycle ``t``, while its port holds no
   older request, the cluster has granted the response and data credits it
-  needs, and one of the cluster's reserved tracker entries is free, is
-  eligible in cycle ``e = t + 3``. A WriteBackFull or WriteCleanFull whose
-  last data beat is on the pins in cycle ``t_d`` is eligible in cycle
-  ``max(t + 3, t_d + 2)`` under the same conditions.
+  needs, and one of the cluster's reserved tracker entries is free and open
+  to the request's class, is eligible in cycle ``e = t + 4``. A
+  WriteBackFull or WriteCleanFull whose last data beat is on the pins in
+  cycle ``t_d`` is eligible in cycle ``max(t + 4, t_d + 3)`` under the same
+  conditions.
 
 For example, a ReadShared on the pins in cycle 100 of an idle home, whose
-last data beat is on the pins in cycle 180, is measured as 180 - 1 - 103 =
-76 cycles. Under other conditions ``e`` is later than ``t + 3``, so ``d - 1 -
-(t + 3)`` is an upper limit of the measured latency.
+last data beat is on the pins in cycle 180, is measured as 180 - 1 - 104 =
+75 cycles. Under other conditions ``e`` is later than ``t + 4``, so ``d - 1 -
+(t + 4)`` is an upper limit of the measured latency.
 
 At an AXI port every piece of a burst is measured on its own. The pins place
 the start of the first piece of a burst and the end of every piece.
 
 * The first piece of a read burst whose AR handshake is in cycle ``t`` is
-  eligible in cycle ``t + 3``. A write piece whose last W beat is accepted
-  in cycle ``t`` is eligible in cycle ``t + 2``. Both hold when the port has
+  eligible in cycle ``t + 4``. A write piece whose last W beat is accepted
+  in cycle ``t`` is eligible in cycle ``t + 3``. Both hold when the port has
   no other piece waiting or on offer, the port's reserved tracker entry is
   free and, for a read, one of its read line buffers is free. Otherwise
   eligibility is later.
 * A piece that is not the first of its burst is offered only after the
   piece before it has been admitted, which the pins do not show. It is
   eligible at least two cycles after the piece before it became eligible,
-  and a write piece also no earlier than two cycles after its own last W
+  and a write piece also no earlier than three cycles after its own last W
   beat.
 * With ``io_r_ready_i`` high and nothing else waiting for the R channel, the
   last R beat of a read piece of ``n`` beats is on the pins in cycle
@@ -1937,20 +2022,20 @@ the start of the first piece of a burst and the end of every piece.
 
 From these a verifier can bound every piece of a burst. A read piece of
 ``n`` beats whose own last R beat is on the pins in cycle ``r`` is measured
-at most ``r - 2 - n - (t + 3)`` cycles, with ``t`` the AR handshake of its
+at most ``r - 2 - n - (t + 4)`` cycles, with ``t`` the AR handshake of its
 burst. A write piece whose last W beat is in cycle ``t_w`` is measured at
-most ``b - 2 - (t_w + 2)`` cycles, with ``b`` the cycle of the burst's B.
+most ``b - 2 - (t_w + 3)`` cycles, with ``b`` the cycle of the burst's B.
 Both are exact for a burst of one piece under the conditions above.
 
 For example, a read of one line in four 16-byte beats, whose AR handshake
 is in cycle 100 on an idle port and whose last R beat is on the pins in
-cycle 152, is measured as 152 - 6 - 103 = 43 cycles. A write of one line
+cycle 152, is measured as 152 - 6 - 104 = 42 cycles. A write of one line
 whose last W beat is in cycle 200 and whose B is in cycle 215 is measured
-as 215 - 2 - 202 = 11 cycles. A 12-beat INCR read of 16-byte beats at
+as 215 - 2 - 203 = 10 cycles. A 12-beat INCR read of 16-byte beats at
 0x1000 is three pieces of four beats. If its AR handshake is in cycle 100
 and the last R beats of its pieces are in cycles 150, 155 and 160, the
-pieces are measured at most 41, 46 and 51 cycles, so the burst raises
-``MAX_LATENCY`` to no more than 51.
+pieces are measured at most 40, 45 and 50 cycles, so the burst raises
+``MAX_LATENCY`` to no more than 50.
 
 Latencies are counted modulo 65536.
 
@@ -2126,7 +2211,15 @@ requests can meet on one address or resource.
        the next slot 0.
    * - Region or ``LOCKED_WAYS`` write with transactions in flight
      - Admitted transactions keep their attributes. Later lookups and
-       fills use the new values.
+       fills use the new values. A region write applies from the
+       admissions two cycles after its access phase.
+   * - Region write while a head waits for admission
+     - The head is looked up again in every cycle and takes the
+       attributes of the cycle before its admission.
+   * - Time-critical head of a cluster at its ``TC_ENTRIES`` limit
+     - Not admitted, in owned or reclaimed slots, until one of its
+       time-critical transactions retires. A best-effort head of another
+       requester can win the reclaimed slot.
    * - Cluster late on a snoop, then a new request to that line
      - The late cluster stays present and owner. A new round that needs
        the quarantined (cluster, identifier) pair times out at once, so
