@@ -12,6 +12,8 @@
 #define SLH_COMPACK_TIMEOUT 0x018u
 #define SLH_IRQ_STATUS      0x01Cu
 #define SLH_IRQ_ENABLE      0x020u
+#define SLH_TC_ENTRIES      0x030u
+#define SLH_REGION_BUSY     0x034u
 
 /* Schedule tables */
 #define SLH_NUM_SLOTS        32u
@@ -71,6 +73,16 @@
 #define SLH_IRQ_MAINT_DONE       0x00000020u
 #define SLH_IRQ_MAINT_ERROR      0x00000040u
 #define SLH_IRQ_ALL              0x0000007Fu
+
+/* TC_ENTRIES: reserved entries of cluster c that may hold time-critical
+ * transactions at once, 1 or 2. A write of 0 or 3 leaves a field as it was. */
+#define SLH_TC_ENTRIES_MASK(c)  (0x3u << (2u * (unsigned)(c)))
+#define SLH_TC_ENTRIES_SHIFT(c) (2u * (unsigned)(c))
+#define SLH_TC_ENTRIES_RESET    0x000000AAu
+
+/* REGION_BUSY (RO): bit r while a transaction admitted under region r is
+ * live. Disable a region and wait for its bit to clear before rewriting it. */
+#define SLH_REGION_BUSY_BIT(r) (1u << (unsigned)(r))
 
 /* SHADOW_SLOT and ACTIVE_SLOT */
 #define SLH_SLOT_OWNER_MASK  0x0000000Fu

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from lib.cluster_agent import SNOOP_CONTRACT, SnoopPlan
-from lib.latency import LatencyChecker, line_bound, reset_table
+from lib.latency import CLUSTER_ELIGIBLE, LatencyChecker, line_bound, reset_table
 from lib.registers import CLUSTERS, IO_PORTS, MAX_LATENCY, STATUS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
     final_image, shared_line, start
@@ -23,12 +23,12 @@ COMPACK_CONTRACT = 8
 # measured cluster's own slot is slot 0. Its first request (the line that
 # evicts the chain's line from the filter) is admitted there, and the
 # measured request waits behind it in the port, so it becomes eligible
-# just after slot 0 started. Each predecessor becomes eligible a few
+# two cycles after slot 0 started, once its region is looked up. Each predecessor becomes eligible a few
 # cycles before its own slot (2, 4 and 6).
 EVICTING_REQUEST = -5
 MEASURED_REQUEST = -4
 PREDECESSOR_REQUEST = {1: 10, 2: 26, 3: 42}
-ELIGIBLE = 1
+ELIGIBLE = 2
 
 PROBES = SLOT_CYCLES
 IO_LINES = 32
@@ -81,7 +81,7 @@ async def slot_phase(env, line):
         delays[offset] = txn.end_cycle - txn.issue_cycle
         await env.cycles(20)
     longest = max(delays, key=lambda offset: delays[offset])
-    phase = (longest + 3 - ELIGIBLE) % SLOT_CYCLES
+    phase = (longest + CLUSTER_ELIGIBLE - 1) % SLOT_CYCLES
     expected = {offset: delays[longest] - (offset - longest) % SLOT_CYCLES for offset in delays}
     if expected != delays:
         env.fail(f"probe delays {delays} do not follow 8-cycle slots")
@@ -210,10 +210,10 @@ async def test_latency_worst_case(dut):
     pin_log(env, f"cluster {MEASURED}", measured)
     env.log.info(f"  gaps between the chain's last response beats: "
                  f"{[later - earlier for earlier, later in zip(ends, ends[1:])]}")
-    # The measured request cannot be eligible before the first cycle after
+    # The measured request cannot be eligible before the second cycle after
     # its slot started, because the evicting request is ahead of it in the port
     monitored = await env.regs.read(MAX_LATENCY)
-    env.log.info(f"worst case: measured {monitored} cycles (MAX_LATENCY), {latency} from the first cycle after "
+    env.log.info(f"worst case: measured {monitored} cycles (MAX_LATENCY), {latency} from the second cycle after "
                  f"the slot start, bound {bound}, required at most {REQUIRED_BOUND}")
     if not latency - 2 <= monitored <= latency:
         env.fail(f"MAX_LATENCY[{MEASURED}] is {monitored}, the pins allow {latency - 2} to {latency}")

@@ -1,8 +1,9 @@
 // Proof wrapper of the TDMA scheduler
 //
-// Head requests, tracker entries, the shadow table and swap requests are free.
-// The frame position, the entry partition and eligibility are rebuilt here
-// from the interface specification, not taken from the scheduler.
+// Head requests, their region results, tracker entries, the shadow table, swap
+// requests and the TC_ENTRIES limits are free. The frame position, the entry
+// partition, the class rule and eligibility are rebuilt here from the interface
+// specification, not taken from the scheduler.
 module slh_tdma_formal
   import slh_pkg::*;
   import slh_adm_pkg::*;
@@ -11,11 +12,14 @@ module slh_tdma_formal
 ) (
     input logic clk_i,
 
-    input logic        [NumRequesters-1:0] adm_valid_i,
-    input adm_req_t    [NumRequesters-1:0] adm_req_i,
-    input entry_mask_t                     entry_busy_i,
-    input slot_table_t                     shadow_table_i,
-    input logic                            swap_pending_i
+    input logic         [NumRequesters-1:0] adm_valid_i,
+    input adm_req_t     [NumRequesters-1:0] adm_req_i,
+    input logic         [NumRequesters-1:0] head_known_i,
+    input region_attr_t [NumRequesters-1:0] head_region_i,
+    input tc_limit_t    [  NumClusters-1:0] tc_limit_i,
+    input entry_mask_t                      entry_busy_i,
+    input slot_table_t                      shadow_table_i,
+    input logic                             swap_pending_i
 );
 
   localparam int unsigned FrameWidth = $clog2(FrameCycles);
@@ -30,14 +34,15 @@ module slh_tdma_formal
   end
 
   // Scheduler
-  logic        [NumRequesters-1:0] adm_pop;
-  logic                            alloc_valid;
-  entry_t                          alloc_entry;
-  logic                            sched_valid;
-  sched_t                          sched;
-  logic                            swap_done;
-  slot_table_t                     active_table;
-  slot_index_t                     slot;
+  logic         [NumRequesters-1:0] adm_pop;
+  logic                             alloc_valid;
+  entry_t                           alloc_entry;
+  logic                             sched_valid;
+  adm_t                             sched;
+  region_mask_t                     region_busy;
+  logic                             swap_done;
+  slot_table_t                      active_table;
+  slot_index_t                      slot;
 
   slh_tdma #(
       .Build(Build)
@@ -47,11 +52,15 @@ module slh_tdma_formal
       .adm_valid_i     (adm_valid_i),
       .adm_req_i       (adm_req_i),
       .adm_pop_o       (adm_pop),
+      .head_known_i    (head_known_i),
+      .head_region_i   (head_region_i),
+      .tc_limit_i      (tc_limit_i),
       .entry_busy_i    (entry_busy_i),
       .alloc_valid_o   (alloc_valid),
       .alloc_entry_o   (alloc_entry),
       .sched_valid_o   (sched_valid),
       .sched_o         (sched),
+      .region_busy_o   (region_busy),
       .shadow_table_i  (shadow_table_i),
       .swap_pending_i  (swap_pending_i),
       .swap_done_o     (swap_done),
@@ -96,6 +105,31 @@ module slh_tdma_formal
   assign slot_start  = cycle_q[SlotWidth-1:0] == '0;
   assign frame_start = cycle_q == '0;
 
+  // The register block holds only limits of 1 and 2
+  always_comb begin
+    for (int unsigned c = 0; c < NumClusters; c++) begin
+      assume (tc_limit_i[c] == 2'd1 || tc_limit_i[c] == 2'd2);
+    end
+  end
+
+  // Class of each head, and the entries holding time-critical transactions
+  logic        [NumRequesters-1:0] head_tc;
+  entry_mask_t                     tc_entry_q;
+  entry_mask_t                     tc_live;
+  logic        [NumRequesters-1:0] tc_room;
+
+  assign tc_live = tc_entry_q & entry_busy_i;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumRequesters; r++) begin
+      head_tc[r] = head_region_i[r].hit && head_region_i[r].host_ok && head_region_i[r].time_critical;
+      tc_room[r] = 1'b1;
+      if (Build == BuildHn && r < 4) begin
+        tc_room[r] = $countones(tc_live & own_entries(requester_t'(r))) < 32'(tc_limit_i[r]);
+      end
+    end
+  end
+
   // Eligibility of each requester, for its own slot and for a reclaimed one
   requester_t                      owner;
   entry_mask_t [NumRequesters-1:0] own_mask;
@@ -104,17 +138,23 @@ module slh_tdma_formal
   logic        [NumRequesters-1:0] reclaim_ready;
   logic                            owner_ready;
   logic                            owner_admitted;
+  logic                            winner_tc;
 
   always_comb begin
     owner = active_table[slot_now];
     owner_ready = 1'b0;
+    winner_tc = 1'b0;
     for (int unsigned r = 0; r < NumRequesters; r++) begin
-      own_mask[r] = own_entries(requester_t'(r));
-      reclaim_mask[r] = own_mask[r] | SharedPool;
-      own_ready[r] = adm_valid_i[r] && ((own_mask[r] & ~entry_busy_i) != '0);
-      reclaim_ready[r] = adm_valid_i[r] && ((reclaim_mask[r] & ~entry_busy_i) != '0);
+      own_mask[r] = (head_tc[r] && !tc_room[r]) ? '0 : own_entries(requester_t'(r));
+      reclaim_mask[r] = head_tc[r] ? own_mask[r] : (own_mask[r] | SharedPool);
+      own_ready[r] = adm_valid_i[r] && head_known_i[r] && ((own_mask[r] & ~entry_busy_i) != '0);
+      reclaim_ready[r] = adm_valid_i[r] && head_known_i[r]
+                         && ((reclaim_mask[r] & ~entry_busy_i) != '0);
       if (owner == requester_t'(r)) begin
         owner_ready = own_ready[r];
+      end
+      if (adm_pop[r]) begin
+        winner_tc = head_tc[r];
       end
     end
     owner_admitted = 1'b0;
@@ -126,16 +166,20 @@ module slh_tdma_formal
   end
 
   // Admissions in this slot, and the last table
-  logic                            started_q;
-  logic                            admitted_q;
-  slot_table_t                     table_q;
-  logic                            swap_asked_q;
-  slot_table_t                     shadow_q;
-  logic                            popped_q;
-  logic                            reclaimed_q;
-  logic                            pool_busy_q;
-  entry_t                          entry_q;
-  logic        [NumRequesters-1:0] winner_q;
+  logic                              started_q;
+  logic                              admitted_q;
+  slot_table_t                       table_q;
+  logic                              swap_asked_q;
+  slot_table_t                       shadow_q;
+  logic                              popped_q;
+  logic                              reclaimed_q;
+  logic                              pool_busy_q;
+  entry_t                            entry_q;
+  logic          [NumRequesters-1:0] winner_q;
+  region_attr_t                      region_q;
+  logic                              tc_blocked_q;
+  entry_mask_t                       live_q;
+  region_index_t [   NumEntries-1:0] live_region_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -150,6 +194,11 @@ module slh_tdma_formal
       pool_busy_q <= 1'b0;
       entry_q <= '0;
       winner_q <= '0;
+      region_q <= '0;
+      tc_blocked_q <= 1'b0;
+      tc_entry_q <= '0;
+      live_q <= '0;
+      live_region_q <= '0;
     end else begin
       cycle_q   <= cycle_q + 1'b1;
       started_q <= 1'b1;
@@ -166,6 +215,30 @@ module slh_tdma_formal
       pool_busy_q <= (entry_busy_i & SharedPool) == SharedPool;
       entry_q <= alloc_entry;
       winner_q <= adm_pop;
+      region_q <= '0;
+      for (int unsigned r = 0; r < NumRequesters; r++) begin
+        if (adm_pop[r]) begin
+          region_q <= head_region_i[r];
+        end
+      end
+      tc_blocked_q <= (adm_valid_i & head_known_i & head_tc & ~reclaim_ready) != '0;
+
+      // An entry holds what it was given from its admission while it stays busy
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (alloc_valid && (alloc_entry == entry_t'(e))) begin
+          tc_entry_q[e] <= winner_tc;
+          live_q[e] <= 1'b0;
+          for (int unsigned r = 0; r < NumRequesters; r++) begin
+            if (adm_pop[r]) begin
+              live_q[e] <= head_region_i[r].hit;
+              live_region_q[e] <= head_region_i[r].index;
+            end
+          end
+        end else if (!entry_busy_i[e]) begin
+          tc_entry_q[e] <= 1'b0;
+          live_q[e] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -182,6 +255,27 @@ module slh_tdma_formal
         assert (slot_start);
         assert (!admitted_q);
         assert (!entry_busy_i[alloc_entry]);
+      end
+
+      // Only a head whose region is looked up is admitted. A time-critical one
+      // goes into its own reserved entries only, and for a cluster only while
+      // fewer of them than its limit hold time-critical transactions.
+      for (int unsigned r = 0; r < NumRequesters; r++) begin
+        if (adm_pop[r]) begin
+          assert (head_known_i[r]);
+          if (head_tc[r]) begin
+            assert (own_entries(requester_t'(r)) [alloc_entry]);
+            assert (!SharedPool[alloc_entry]);
+            assert (tc_room[r]);
+          end
+        end
+      end
+
+      // A region reads busy while a transaction admitted under it is live
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (live_q[e] && entry_busy_i[e]) begin
+          assert (region_busy[live_region_q[e]]);
+        end
       end
 
       // A slot owner eligible at slot start is admitted in that slot, into
@@ -210,12 +304,24 @@ module slh_tdma_formal
         assert (sched.reclaimed == reclaimed_q);
         assert (sched.entry == entry_q);
         assert (winner_q[sched.requester]);
+        assert (sched.region == region_q);
       end
 
       // The proof is not vacuous: slots are reclaimed into the pool, and an
       // owner wins its own slot while the pool is exhausted
       cover (popped_q && sched.reclaimed && (SharedPool[sched.entry]));
       cover (popped_q && !sched.reclaimed && pool_busy_q && (sched.requester == requester_t'(1)));
+
+      // A time-critical head is held back while a best-effort one takes the
+      // pool in a reclaimed slot, and a cluster at a limit of 1 holds one back
+      // with a reserved entry free
+      cover (popped_q && sched.reclaimed && SharedPool[sched.entry] && tc_blocked_q);
+      cover (slot_start && adm_valid_i[0] && head_known_i[0] && head_tc[0] && !tc_room[0]
+             && ((own_entries(
+          requester_t'(0)
+      ) & ~entry_busy_i) != '0));
+      cover (popped_q && sched.reclaimed && sched.region.time_critical && sched.region.hit
+             && sched.region.host_ok);
 
       // The active table changes only at a frame boundary, to the shadow
       // table of the cycle before

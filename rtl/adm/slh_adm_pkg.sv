@@ -6,14 +6,12 @@ package slh_adm_pkg;
   // One requester (or SlotIdle) per slot, slot 0 in the low bits
   typedef requester_t [NumSlots-1:0] slot_table_t;
 
-  // Record of one admission, from the scheduler to the region stage
-  typedef struct packed {
-    entry_t     entry;
-    requester_t requester;
-    adm_req_t   req;
-    stamp_t     eligible_stamp;
-    logic       reclaimed;
-  } sched_t;
+  // How many reserved entries of a cluster may hold time-critical work, 1 or 2
+  typedef logic [1:0] tc_limit_t;
+
+  localparam tc_limit_t TcLimitReset = 2'd2;
+
+  typedef logic [NumRegions-1:0] region_mask_t;
 
   function automatic slot_table_t reset_slot_table(build_e build);
     slot_table_t table_value;

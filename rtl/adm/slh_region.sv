@@ -1,98 +1,92 @@
-// Region lookup stage between the scheduler and the tracker
+// Region lookup of every requester's head, ahead of eligibility
 //
-// Each admitted record is compared against the 16 programmed regions in one
-// registered stage. The lowest enabled region whose range holds the line wins
-// and lends its attributes. A miss, or a requester outside the host mask, is
-// still passed on with hit or host_ok low, and the tracker answers it with an
-// error and no side effect.
+// We compare the head request of each requester against the 16 programmed
+// regions in every cycle and register the result, so the scheduler knows the
+// class of each head when the slot starts. The lowest enabled region whose
+// range holds the line wins. A miss, or a requester outside the host mask, is
+// passed on with hit or host_ok low, and the tracker answers it with an error.
 module slh_region
   import slh_pkg::*;
-  import slh_adm_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic   sched_valid_i,
-    input sched_t sched_i,
+    input logic     [NumRequesters-1:0] head_valid_i,
+    input adm_req_t [NumRequesters-1:0] head_req_i,
+    input logic     [NumRequesters-1:0] head_pop_i,
 
     input region_cfg_t [NumRegions-1:0] regions_i,
 
-    output logic adm_valid_o,
-    output adm_t adm_o
+    output logic         [NumRequesters-1:0] head_known_o,
+    output region_attr_t [NumRequesters-1:0] head_region_o
 );
 
   `include "slh_assert.svh"
 
   localparam int unsigned GranuleShift = RegionGranuleWidth - LineOffsetWidth;
 
-  // Range compare
-  region_addr_t                     granule;
-  logic            [NumRegions-1:0] match;
-  requester_mask_t                  requester_bit;
+  function automatic region_attr_t lookup(line_addr_t line, region_cfg_t [NumRegions-1:0] regions,
+                                          requester_mask_t requester_bit);
+    region_addr_t granule;
+    region_attr_t attr;
+    granule = region_addr_t'(line >> GranuleShift);
+    attr    = '0;
+    for (int i = NumRegions - 1; i >= 0; i--) begin
+      if (regions[i].enable && (granule >= regions[i].base) && (granule <= regions[i].limit)) begin
+        attr.hit           = 1'b1;
+        attr.host_ok       = (regions[i].host_mask & requester_bit) != '0;
+        attr.index         = region_index_t'(i);
+        attr.shareable     = regions[i].shareable;
+        attr.time_critical = regions[i].time_critical;
+        attr.way_mask      = regions[i].way_mask;
+      end
+    end
+    return attr;
+  endfunction
 
-  assign granule = region_addr_t'(sched_i.req.line >> GranuleShift);
+  // Range compare per head
+  region_attr_t [NumRequesters-1:0] head_attr;
 
   always_comb begin
     for (int unsigned r = 0; r < NumRequesters; r++) begin
-      requester_bit[r] = sched_i.requester == requester_t'(r);
+      head_attr[r] = lookup(head_req_i[r].line, regions_i, requester_mask_t'(1) << r);
     end
   end
 
-  always_comb begin
-    for (int unsigned i = 0; i < NumRegions; i++) begin
-      match[i] = regions_i[i].enable
-               && (granule >= regions_i[i].base)
-               && (granule <= regions_i[i].limit);
-    end
-  end
-
-  // Lowest index wins
-  region_attr_t attr;
-
-  always_comb begin
-    attr = '0;
-    for (int i = NumRegions - 1; i >= 0; i--) begin
-      if (match[i]) begin
-        attr.hit           = 1'b1;
-        attr.host_ok       = (regions_i[i].host_mask & requester_bit) != '0;
-        attr.index         = region_index_t'(i);
-        attr.shareable     = regions_i[i].shareable;
-        attr.time_critical = regions_i[i].time_critical;
-        attr.way_mask      = regions_i[i].way_mask;
-      end
-    end
-  end
-
-  // Output register
-  logic adm_valid_q;
-  adm_t adm_q;
+  // Result register
+  // A popped head is replaced in the next cycle, so its result is never
+  // marked known for the head that follows.
+  logic         [NumRequesters-1:0] known_q;
+  region_attr_t [NumRequesters-1:0] attr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      adm_valid_q <= 1'b0;
+      known_q <= '0;
     end else begin
-      adm_valid_q <= sched_valid_i;
+      known_q <= head_valid_i & ~head_pop_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sched_valid_i) begin
-      adm_q.entry          <= sched_i.entry;
-      adm_q.requester      <= sched_i.requester;
-      adm_q.req            <= sched_i.req;
-      adm_q.region         <= attr;
-      adm_q.eligible_stamp <= sched_i.eligible_stamp;
-      adm_q.reclaimed      <= sched_i.reclaimed;
+    for (int unsigned r = 0; r < NumRequesters; r++) begin
+      if (head_valid_i[r]) begin
+        attr_q[r] <= head_attr[r];
+      end
     end
   end
 
-  assign adm_valid_o = adm_valid_q;
-  assign adm_o       = adm_q;
+  assign head_known_o  = known_q;
+  assign head_region_o = attr_q;
 
   // Checks
-  `SLH_ASSERT_KNOWN(sched_valid_known, sched_valid_i)
-  `SLH_ASSERT_KNOWN(record_known, sched_valid_i ? sched_i : '0)
-  `SLH_ASSERT(requester_exists, sched_valid_i |-> 32'(sched_i.requester) < NumRequesters)
-  `SLH_ASSERT(host_only_on_hit, adm_valid_o && adm_o.region.host_ok |-> adm_o.region.hit)
+  `SLH_ASSERT_KNOWN(head_valid_known, head_valid_i)
+  `SLH_ASSERT_KNOWN(head_pop_known, head_pop_i)
+  `SLH_ASSERT(pop_only_known, (head_pop_i & ~known_q) == '0)
+  `SLH_ASSERT(known_follows_valid, (known_q & ~head_valid_i) == '0)
+
+  for (genvar r = 0; r < NumRequesters; r++) begin : gen_head_checks
+    `SLH_ASSERT_KNOWN(line_known, head_valid_i[r] ? head_req_i[r].line : '0)
+    `SLH_ASSERT(host_only_on_hit, known_q[r] && head_region_o[r].host_ok |-> head_region_o[r].hit)
+  end
 
 endmodule

@@ -2,10 +2,12 @@
 //
 // We run a frame of 32 slots of 8 cycles and admit at most one head request per
 // slot, decided in the first cycle of the slot. The slot owner wins when its head
-// is complete and one of its own reserved tracker entries is free. Otherwise the
-// slot is reclaimed and a round-robin pick among requesters that can use a
-// reserved or pool entry gets it. A requested table swap is applied only at the
-// end of a frame, so every frame runs on one table.
+// has its region looked up and one of its own reserved entries is open to the
+// head's class. Otherwise the slot is reclaimed and a round-robin pick among the
+// other eligible requesters gets it. Time-critical heads only ever take their own
+// reserved entries, a cluster within its TC_ENTRIES limit, and best-effort heads
+// may also take the pool in a reclaimed slot. A requested table swap is applied
+// only at the end of a frame, so every frame runs on one table.
 module slh_tdma
   import slh_pkg::*;
   import slh_adm_pkg::*;
@@ -20,14 +22,22 @@ module slh_tdma
     input  adm_req_t [NumRequesters-1:0] adm_req_i,
     output logic     [NumRequesters-1:0] adm_pop_o,
 
+    // Region of each head, one cycle behind it
+    input logic         [NumRequesters-1:0] head_known_i,
+    input region_attr_t [NumRequesters-1:0] head_region_i,
+    input tc_limit_t    [  NumClusters-1:0] tc_limit_i,
+
     // Tracker entries
     input  entry_mask_t entry_busy_i,
     output logic        alloc_valid_o,
     output entry_t      alloc_entry_o,
 
     // Admitted record, one cycle after the decision
-    output logic   sched_valid_o,
-    output sched_t sched_o,
+    output logic sched_valid_o,
+    output adm_t sched_o,
+
+    // Regions with a live transaction admitted under them
+    output region_mask_t region_busy_o,
 
     // Schedule tables
     input  slot_table_t shadow_table_i,
@@ -114,9 +124,29 @@ module slh_tdma
     end
   end
 
+  // Time-critical entries held by each requester
+  entry_mask_t                     tc_held_q;
+  entry_mask_t                     tc_held;
+  logic        [NumRequesters-1:0] tc_room;
+
+  assign tc_held = tc_held_q & entry_busy_i;
+
+  always_comb begin
+    for (int unsigned r = 0; r < NumRequesters; r++) begin
+      tc_room[r] = 1'b1;
+      if (Build == BuildHn && r < NumClusters) begin
+        tc_room[r] = $countones(tc_held & reserved_entries(Build, requester_t'(r))) <
+            32'(tc_limit_i[r]);
+      end
+    end
+  end
+
   // Eligibility
+  logic        [NumRequesters-1:0] head_tc;
   entry_mask_t                     pool_free;
   entry_mask_t [NumRequesters-1:0] reserved_free;
+  entry_mask_t [NumRequesters-1:0] reserved_open;
+  entry_mask_t [NumRequesters-1:0] pool_open;
   logic        [NumRequesters-1:0] own_eligible;
   logic        [NumRequesters-1:0] reclaim_eligible;
 
@@ -124,9 +154,14 @@ module slh_tdma
 
   always_comb begin
     for (int unsigned r = 0; r < NumRequesters; r++) begin
-      reserved_free[r]    = reserved_entries(Build, requester_t'(r)) & ~entry_busy_i;
-      own_eligible[r]     = adm_valid_i[r] && (reserved_free[r] != '0);
-      reclaim_eligible[r] = adm_valid_i[r] && ((reserved_free[r] | pool_free) != '0);
+      head_tc[r] = head_region_i[r].hit && head_region_i[r].host_ok
+                   && head_region_i[r].time_critical;
+      reserved_free[r] = reserved_entries(Build, requester_t'(r)) & ~entry_busy_i;
+      reserved_open[r] = (head_tc[r] && !tc_room[r]) ? '0 : reserved_free[r];
+      pool_open[r] = head_tc[r] ? '0 : pool_free;
+      own_eligible[r] = adm_valid_i[r] && head_known_i[r] && (reserved_open[r] != '0);
+      reclaim_eligible[r] = adm_valid_i[r] && head_known_i[r]
+                            && ((reserved_open[r] | pool_open[r]) != '0);
     end
   end
 
@@ -166,11 +201,14 @@ module slh_tdma
   );
 
   // Decision and entry pick
-  logic        [NumRequesters-1:0] grant;
-  requester_t                      winner;
-  entry_mask_t                     winner_reserved_free;
-  entry_mask_t                     alloc_onehot;
-  adm_req_t                        winner_req;
+  logic         [NumRequesters-1:0] grant;
+  requester_t                       winner;
+  entry_mask_t                      winner_reserved_open;
+  entry_mask_t                      winner_pool_open;
+  entry_mask_t                      alloc_onehot;
+  adm_req_t                         winner_req;
+  region_attr_t                     winner_region;
+  logic                             winner_tc;
 
   always_comb begin
     grant  = '0;
@@ -184,20 +222,26 @@ module slh_tdma
   end
 
   always_comb begin
-    winner_reserved_free = '0;
+    winner_reserved_open = '0;
+    winner_pool_open     = '0;
     winner_req           = '0;
+    winner_region        = '0;
+    winner_tc            = 1'b0;
     for (int unsigned r = 0; r < NumRequesters; r++) begin
       if (grant[r]) begin
-        winner_reserved_free |= reserved_free[r];
+        winner_reserved_open |= reserved_open[r];
+        winner_pool_open |= pool_open[r];
         winner_req |= adm_req_i[r];
+        winner_region |= head_region_i[r];
+        winner_tc |= head_tc[r];
       end
     end
   end
 
-  // An owned slot always has a free reserved entry, so only a reclaimed slot
-  // falls back to the pool.
+  // An owned slot always has an open reserved entry, so only a best-effort head
+  // in a reclaimed slot falls back to the pool.
   assign alloc_onehot = lowest_entry(
-      (winner_reserved_free != '0) ? winner_reserved_free : pool_free
+      (winner_reserved_open != '0) ? winner_reserved_open : winner_pool_open
   );
   assign alloc_valid_o = grant != '0;
   assign alloc_entry_o = encode_entry(alloc_onehot);
@@ -205,8 +249,9 @@ module slh_tdma
 
   // Eligibility stamps
   // A head that can use its own reserved entry stays so until it is admitted,
-  // because only its own admissions take those entries. Pool eligibility can come
-  // and go, and we keep the first cycle it was seen for that head.
+  // because only its own admissions take those entries, unless software rewrites
+  // its region or TC_ENTRIES meanwhile. Pool eligibility can come and go, and we
+  // keep the first cycle it was seen for that head.
   logic   [NumRequesters-1:0] own_seen_q;
   logic   [NumRequesters-1:0] reclaim_seen_q;
   stamp_t [NumRequesters-1:0] own_stamp_q;
@@ -249,7 +294,7 @@ module slh_tdma
   // Admitted record
   stamp_t winner_stamp;
   logic   sched_valid_q;
-  sched_t sched_q;
+  adm_t   sched_q;
 
   always_comb begin
     winner_stamp = '0;
@@ -273,6 +318,7 @@ module slh_tdma
       sched_q.entry          <= alloc_entry_o;
       sched_q.requester      <= winner;
       sched_q.req            <= winner_req;
+      sched_q.region         <= winner_region;
       sched_q.eligible_stamp <= winner_stamp;
       sched_q.reclaimed      <= reclaim;
     end
@@ -280,6 +326,55 @@ module slh_tdma
 
   assign sched_valid_o = sched_valid_q;
   assign sched_o       = sched_q;
+
+  // Per-entry record of class and region
+  logic          [NumEntries-1:0] region_hit_q;
+  region_index_t [NumEntries-1:0] region_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tc_held_q      <= '0;
+      region_hit_q   <= '0;
+      region_index_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (alloc_onehot[e] && alloc_valid_o) begin
+          tc_held_q[e]      <= winner_tc;
+          region_hit_q[e]   <= winner_region.hit;
+          region_index_q[e] <= winner_region.index;
+        end else if (!entry_busy_i[e]) begin
+          tc_held_q[e]    <= 1'b0;
+          region_hit_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Region busy status
+  region_mask_t region_busy_d;
+  region_mask_t region_busy_q;
+
+  always_comb begin
+    region_busy_d = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (entry_busy_i[e] && region_hit_q[e]) begin
+        region_busy_d[region_index_q[e]] = 1'b1;
+      end
+    end
+    if (alloc_valid_o && winner_region.hit) begin
+      region_busy_d[winner_region.index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_busy_q <= '0;
+    end else begin
+      region_busy_q <= region_busy_d;
+    end
+  end
+
+  assign region_busy_o = region_busy_q;
 
   // Slot events
   logic slot_spare_q;
@@ -321,6 +416,10 @@ module slh_tdma
   `SLH_ASSERT(one_admission_per_slot, alloc_valid_o |=> !alloc_valid_o [* (SlotCycles - 1)])
   `SLH_ASSERT(reclaim_for_unready_owner, alloc_valid_o |-> reclaim == !owner_ready)
   `SLH_ASSERT(reclaim_to_eligible, reclaim |-> (grant & ~reclaim_eligible) == '0)
+  `SLH_ASSERT(admit_known_head, (adm_pop_o & ~head_known_i) == '0)
+  `SLH_ASSERT(tc_never_in_pool, alloc_valid_o && winner_tc |-> (alloc_onehot & ~reserved_entries(
+                                Build, winner)) == '0)
+  `SLH_ASSERT(tc_recorded, alloc_valid_o |=> tc_held_q[$past(alloc_entry_o)] == $past(winner_tc))
   `SLH_ASSERT_KNOWN(adm_valid_known, adm_valid_i)
   `SLH_ASSERT_KNOWN(entry_busy_known, entry_busy_i)
   `SLH_ASSERT_KNOWN(swap_pending_known, swap_pending_i)
@@ -330,8 +429,8 @@ module slh_tdma
 
     // A slot owner ready at slot start is always admitted
     `SLH_ASSERT(ready_owner_admitted,
-                slot_start && active_q[slot] == requester_t'(r) && adm_valid_i[r]
-                && (Reserved & ~entry_busy_i) != '0 |-> adm_pop_o[r])
+                slot_start && active_q[slot] == requester_t'(r) && adm_valid_i[r] && head_known_i[r]
+                && (Reserved & ~entry_busy_i) != '0 && (!head_tc[r] || tc_room[r]) |-> adm_pop_o[r])
 
     // A complete head stays offered, unchanged, until it is admitted
     `SLH_ASSERT(head_held, adm_valid_i[r] && !adm_pop_o[r] |=> adm_valid_i[r])
@@ -339,7 +438,10 @@ module slh_tdma
   end
 
   `SLH_COVER(slot_reclaimed, reclaim)
-  `SLH_COVER(reclaimed_from_pool, reclaim && winner_reserved_free == '0)
+  `SLH_COVER(reclaimed_from_pool, reclaim && winner_reserved_open == '0)
+  `SLH_COVER(
+      tc_kept_from_pool,
+      reclaim && !winner_tc && (winner_reserved_open == '0) && ((adm_valid_i & head_known_i & head_tc & ~reclaim_eligible) != '0))
   `SLH_COVER(table_swapped, swap_done_o)
 
 endmodule

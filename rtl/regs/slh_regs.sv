@@ -44,6 +44,10 @@ module slh_regs
     input  logic        frame_parity_i,
     input  logic        init_done_i,
 
+    // Time-critical admission
+    output tc_limit_t    [NumClusters-1:0] tc_limit_o,
+    input  region_mask_t                   region_busy_i,
+
     // Maintenance window
     output logic     maint_reg_valid_o,
     output reg_req_t maint_reg_o,
@@ -95,6 +99,8 @@ module slh_regs
   localparam offset_t OffsetCompackTimeout = 16'h018;
   localparam offset_t OffsetIrqStatus = 16'h01C;
   localparam offset_t OffsetIrqEnable = 16'h020;
+  localparam offset_t OffsetTcEntries = 16'h030;
+  localparam offset_t OffsetRegionBusy = 16'h034;
 
   // Windows, matched on the bits above their size
   localparam offset_t WindowShadow = 16'h100;
@@ -111,7 +117,7 @@ module slh_regs
     16'((Build == BuildHn) ? FilterEntries / 64 : 0), 8'(SlcKib / 4), 7'd0, 1'(Build)
   };
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     RegNone,
     RegId,
     RegBuild,
@@ -122,6 +128,8 @@ module slh_regs
     RegCompackTimeout,
     RegIrqStatus,
     RegIrqEnable,
+    RegTcEntries,
+    RegRegionBusy,
     RegShadow,
     RegActive,
     RegRegion,
@@ -175,6 +183,10 @@ module slh_regs
         selected = RegIrqStatus;
       end else if (offset == OffsetIrqEnable) begin
         selected = RegIrqEnable;
+      end else if (offset == OffsetTcEntries) begin
+        selected = RegTcEntries;
+      end else if (offset == OffsetRegionBusy) begin
+        selected = RegRegionBusy;
       end else if (in_window(offset, WindowShadow, SlotWindowBits)) begin
         selected = RegShadow;
       end else if (in_window(offset, WindowActive, SlotWindowBits)) begin
@@ -200,6 +212,7 @@ module slh_regs
   logic                           swap_pending_q;
   slot_table_t                    shadow_q;
   region_cfg_t   [NumRegions-1:0] regions_q;
+  tc_limit_t     [NumClusters-1:0] tc_limit_q;
 
   // Monitors and logs
   reg_req_t window_reg;
@@ -273,6 +286,8 @@ module slh_regs
       RegCompackTimeout: read_word[7:0] = compack_timeout_q;
       RegIrqStatus:      read_word[IrqWidth-1:0] = irq_status_q;
       RegIrqEnable:      read_word[IrqWidth-1:0] = irq_enable_q;
+      RegTcEntries:      read_word[2*NumClusters-1:0] = tc_limit_q;
+      RegRegionBusy:     read_word[NumRegions-1:0] = region_busy_i;
       RegShadow:         read_word[RequesterIdWidth-1:0] = shadow_q[slot_index];
       RegActive:         read_word[RequesterIdWidth-1:0] = active_table_i[slot_index];
       RegRegion: begin
@@ -352,6 +367,7 @@ module slh_regs
       irq_enable_q      <= '0;
       shadow_q          <= reset_slot_table(Build);
       regions_q         <= '0;
+      tc_limit_q        <= {NumClusters{TcLimitReset}};
     end else if (write) begin
       case (selected)
         RegLockedWays:     locked_ways_q <= write_word[7:0];
@@ -359,6 +375,14 @@ module slh_regs
         RegCompackTimeout: compack_timeout_q <= write_word[7:0];
         RegIrqEnable:      irq_enable_q <= write_word[IrqWidth-1:0];
         RegShadow:         shadow_q[slot_index] <= write_word[RequesterIdWidth-1:0];
+        RegTcEntries: begin
+          // Only 1 and 2 are limits, so other values leave the field alone
+          for (int unsigned c = 0; c < NumClusters; c++) begin
+            if (write_word[2*c+:2] inside {2'd1, 2'd2}) begin
+              tc_limit_q[c] <= write_word[2*c+:2];
+            end
+          end
+        end
         RegRegion: begin
           case (region_field)
             RegionCtrl: begin
@@ -406,6 +430,7 @@ module slh_regs
   assign cfg_o.compack_timeout = compack_timeout_q;
 
   assign shadow_table_o        = shadow_q;
+  assign tc_limit_o            = tc_limit_q;
   assign swap_pending_o        = swap_pending_q;
 
   // Checks
@@ -422,6 +447,9 @@ module slh_regs
   `SLH_ASSERT(one_access_cycle, apb_penable_i |=> !apb_penable_i)
   `SLH_ASSERT(swap_only_when_pending, swap_done_i |-> swap_pending_q)
   `SLH_ASSERT(irq_follows_status, irq_o == ((irq_status_q & irq_enable_q) != '0))
+  for (genvar c = 0; c < NumClusters; c++) begin : gen_tc_limit_checks
+    `SLH_ASSERT(tc_limit_legal, tc_limit_q[c] inside {2'd1, 2'd2})
+  end
 
   `SLH_COVER(unmapped_access, apb_pslverr_o)
   `SLH_COVER(irq_set_and_clear, irq_clear != '0 && irq_events != '0)

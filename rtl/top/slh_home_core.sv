@@ -1,10 +1,11 @@
 // Back end shared by the hn and pool builds
 //
-// A scheduled request passes the region stage into the tracker, which runs it
-// against the lookup pipeline, the SLC data banks and the memory port. The top
-// keeps its own port adapters, scheduler and registers, and the hn top attaches
-// the snoop engine to the round channels. The maintenance engine sits here too,
-// because it walks the SLC tags through the lookup pipeline.
+// An admitted request, its region already looked up, goes straight into the
+// tracker, which runs it against the lookup pipeline, the SLC data banks and the
+// memory port. The top keeps its own port adapters, scheduler, region lookup and
+// registers, and the hn top attaches the snoop engine to the round channels. The
+// maintenance engine sits here too, because it walks the SLC tags through the
+// lookup pipeline.
 `include "slh_assert.svh"
 
 module slh_home_core
@@ -31,7 +32,7 @@ module slh_home_core
     input  logic        alloc_valid_i,
     input  entry_t      alloc_entry_i,
     input  logic        sched_valid_i,
-    input  sched_t      sched_i,
+    input  adm_t        sched_i,
     output entry_mask_t entry_busy_o,
     output logic        init_done_o,
 
@@ -108,20 +109,6 @@ module slh_home_core
   logic       [           2:0] snoops_sent;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Region stage
-  logic                         adm_valid;
-  adm_t                         adm;
-
-  slh_region u_region (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .sched_valid_i(sched_valid_i),
-      .sched_i      (sched_i),
-      .regions_i    (regions_i),
-      .adm_valid_o  (adm_valid),
-      .adm_o        (adm)
-  );
-
   // Tracker
   logic                                       lookup_req_valid;
   slh_core_pkg::lookup_req_t                  lookup_req;
@@ -163,8 +150,8 @@ module slh_home_core
       .now_i              (now_i),
       .alloc_valid_i      (alloc_valid_i),
       .alloc_entry_i      (alloc_entry_i),
-      .adm_valid_i        (adm_valid),
-      .adm_i              (adm),
+      .adm_valid_i        (sched_valid_i),
+      .adm_i              (sched_i),
       .entry_busy_o       (entry_busy_o),
       .port_rsp_valid_o   (port_rsp_valid_o),
       .port_rsp_o         (port_rsp_o),

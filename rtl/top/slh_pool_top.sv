@@ -112,6 +112,10 @@ module slh_pool_top
   logic        maint_done;
   logic        maint_error;
 
+  // Time-critical admission controls
+  tc_limit_t    [NumClusters-1:0] tc_limit;
+  region_mask_t                   region_busy;
+
   slh_regs #(
       .Build (Build),
       .SlcKib(SlcKib)
@@ -137,6 +141,8 @@ module slh_pool_top
       .slot_i            (slot),
       .frame_parity_i    (frame_parity),
       .init_done_i       (init_done),
+      .tc_limit_o        (tc_limit),
+      .region_busy_i     (region_busy),
       .snoop_timeout_i   (snoop_timeout_event),
       .compack_timeout_i (compack_miss),
       .dram_write_error_i(dram_write_error),
@@ -232,12 +238,27 @@ module slh_pool_top
   assign compack_txn_id[MaintRequester] = '0;
 
   // Admission
-  entry_mask_t entry_busy;
-  logic        alloc_valid;
-  entry_t      alloc_entry;
-  logic        sched_valid;
-  sched_t      sched;
-  stamp_t      now;
+  entry_mask_t                      entry_busy;
+  logic                             alloc_valid;
+  entry_t                           alloc_entry;
+  logic                             sched_valid;
+  adm_t                             sched;
+  stamp_t                           now;
+
+  // Region lookup of the heads
+  logic         [NumRequesters-1:0] head_known;
+  region_attr_t [NumRequesters-1:0] head_region;
+
+  slh_region u_region (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .head_valid_i (adm_valid),
+      .head_req_i   (adm_req),
+      .head_pop_i   (adm_pop),
+      .regions_i    (cfg.regions),
+      .head_known_o (head_known),
+      .head_region_o(head_region)
+  );
 
   slh_tdma #(
       .Build(Build)
@@ -247,11 +268,15 @@ module slh_pool_top
       .adm_valid_i     (adm_valid),
       .adm_req_i       (adm_req),
       .adm_pop_o       (adm_pop),
+      .head_known_i    (head_known),
+      .head_region_i   (head_region),
+      .tc_limit_i      (tc_limit),
       .entry_busy_i    (entry_busy),
       .alloc_valid_o   (alloc_valid),
       .alloc_entry_o   (alloc_entry),
       .sched_valid_o   (sched_valid),
       .sched_o         (sched),
+      .region_busy_o   (region_busy),
       .shadow_table_i  (shadow_table),
       .swap_pending_i  (swap_pending),
       .swap_done_o     (swap_done),

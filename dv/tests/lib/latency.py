@@ -28,18 +28,18 @@ PORT_DECODE = 2
 RETIRE_ALLOWANCE = 46
 
 # Measured latency (interface specification): a request on the pins in cycle
-# t is eligible in t + 3 at the earliest, or two cycles after its last
+# t is eligible in t + 4 at the earliest, or three cycles after its last
 # write-back data beat, and the last response beat is on the pins one cycle
 # after the monitor's end
-CLUSTER_ELIGIBLE = 3
-WRITE_DATA_ELIGIBLE = 2
+CLUSTER_ELIGIBLE = 4
+WRITE_DATA_ELIGIBLE = 3
 PIN_DELAY = 1
 
-# A read piece is eligible three cycles after its AR handshake and a write
-# piece two cycles after its last W beat at the earliest, and the last R beat
+# A read piece is eligible four cycles after its AR handshake and a write
+# piece three cycles after its last W beat at the earliest, and the last R beat
 # of a four-beat piece or the B is on the pins at least 6 or 2 cycles after
 # the monitor's end
-AXI_ELIGIBLE = {"read": 3, "write": 2}
+AXI_ELIGIBLE = {"read": 4, "write": 3}
 AXI_PIN_DELAY = {"read": 6, "write": 2}
 
 # Unseen delay from a request credit pulse to the next request's eligibility
