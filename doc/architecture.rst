@@ -18,10 +18,10 @@ in `Interface <interface.rst>`_, and the worst-case latency is derived in
 .. code-block:: text
 
    cluster 0..3 --> cluster port --+
-   AXI 0..3     --> IO port -------+--> TDMA --> region --> tracker --+--> lookup: filter + SLC tags
-   maintenance  -------------------+    scheduler  table   16 entries  +--> snoop engine --> clusters
-                                                                        +--> SLC data, 2 banks
-   APB --> registers, monitors                                          +--> memory port --> DRAM
+   AXI 0..3     --> IO port -------+--> region --> TDMA ------> tracker --+--> lookup: filter + SLC tags
+   maintenance  -------------------+    lookup     scheduler   16 entries  +--> snoop engine --> clusters
+                                                                            +--> SLC data, 2 banks
+   APB --> registers, monitors                                              +--> memory port --> DRAM
 
 Builds
 ------
@@ -78,13 +78,31 @@ Admission
 
 The scheduler runs a frame of 32 slots of 8 cycles. Each slot of the active
 table belongs to one requester. At the first cycle of a slot, the owner is
-admitted if it has a complete request and a free tracker entry of its own.
-If not, the slot is reclaimed and a round-robin arbiter gives it to another
-requester that is ready. Each cluster has two reserved tracker entries, each
-AXI port and the maintenance engine one, and three more form a pool that
-only reclaimed slots may use. Because the pool never decides whether an
-owner gets its own slot, best-effort traffic that drains the pool cannot
-push a cluster out of its slot.
+admitted if it has a complete request and a free tracker entry of its own
+that the request may take. If not, the slot is reclaimed and a round-robin
+arbiter gives it to another requester that is ready. Each cluster has two
+reserved tracker entries, each AXI port and the maintenance engine one, and
+three more form a pool that only best-effort requests in reclaimed slots may
+use. Because the pool never decides whether an owner gets its own slot,
+best-effort traffic that drains the pool cannot push a cluster out of its
+slot.
+
+Time-critical requests never enter the pool. We do this for the latency
+bound, which grows with the number of time-critical transactions that can
+be in flight at once, because every one of them can get ahead of ours at
+every shared resource behind the tracker. With the pool closed to them,
+that number is the reserved entries of the requesters in time-critical host
+masks. ``TC_ENTRIES`` cuts it further. At 1, a cluster keeps at most one
+time-critical transaction in flight, and its second reserved entry is left
+to its best-effort requests. For example, with the four clusters and the
+engine in the time-critical host masks, at most 9 time-critical
+transactions are live at the reset value and at most 5 with every cluster
+at 1.
+
+The scheduler keeps, per tracker entry, whether it holds a time-critical
+transaction and which region it was admitted under. The first gives each
+cluster's count against its limit, and the second drives ``REGION_BUSY``,
+which software polls before it rewrites a region.
 
 One admission per slot also means the rest of the block sees at most one
 new transaction every 8 cycles, which sizes everything behind it.
@@ -92,11 +110,21 @@ new transaction every 8 cycles, which sizes everything behind it.
 Region lookup
 ~~~~~~~~~~~~~
 
-The admitted request goes through one registered stage that finds its region
-among 16. The region says which requesters may use it, whether it is
-shareable (tracked by the filter) or private, whether it is time critical,
-and which SLC ways its fills may use. A miss or a requester outside the host
-mask is answered with an error and has no other effect.
+The scheduler must know the class of each head before the slot starts, so
+the region lookup sits in front of it. In every cycle, ``slh_region``
+compares the head of each of the nine requesters against the 16 regions and
+registers the result, which the scheduler uses in the next cycle. A new head
+is therefore eligible one cycle after it appears. The region says which
+requesters may use it, whether it is shareable (tracked by the filter) or
+private, whether it is time critical, and which SLC ways its fills may use.
+A miss or a requester outside the host mask is answered with an error and
+has no other effect, and such a request counts as best-effort.
+
+The admitted record already carries its region, so it goes from the
+scheduler's output register straight into the tracker. The admission
+pipeline (``A``) is two cycles, the scheduler's register and the tracker's
+line compare. A lookup after admission would have cost the same cycle
+there instead, and it could not have told the scheduler the class.
 
 Tracker
 ~~~~~~~
@@ -202,8 +230,9 @@ ReadUnique.
 
 1. The request waits in cluster 1's port for cluster 1's next slot and is
    admitted into one of cluster 1's two reserved entries.
-2. The region stage finds a shareable region, and the tracker finds no other
-   entry on L, so the entry is released two cycles after admission.
+2. The request's region, found while it waited, is shareable, and the
+   tracker finds no other entry on L, so the entry is released two cycles
+   after admission.
 3. The lookup finds L in the filter with cluster 2 present and owner. It
    misses in the SLC. It writes the filter entry as cluster 1 only, owner
    cluster 1, and starts a DRAM read at once in case no snoop data comes.

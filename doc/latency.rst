@@ -232,6 +232,51 @@ Clean to physical storage releases its line once the line is in the memory
 write queue. Only its own requester waits for the DRAM write response, so
 it never adds write-queue time to anyone else's bound.
 
+Time-critical entries
+---------------------
+
+A time-critical transaction is admitted only into a reserved tracker entry
+of its own requester, in owned and reclaimed slots alike, and a cluster
+holds at most ``TC_ENTRIES`` of them at once (interface specification,
+Schedule). So the urgent transactions that can get ahead of ours at a
+shared resource are those in the reserved entries of the requesters in
+time-critical host masks, and never a pool entry. Waiting for a free
+time-critical entry of its own happens before eligibility, so it is not
+part of the measured latency, just like waiting for any reserved entry.
+
+Back-invalidation rounds do not shrink with it. Every entry that can
+allocate in the filter can start one, pool entries included, because a
+best-effort cluster read in the pool can evict a time-critical line, and
+that round runs urgent. The table gives the counts for the case where the
+four clusters and the maintenance engine are in the time-critical host
+masks and no AXI port is. Each AXI port in such a mask adds one urgent
+transaction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Admission rule
+     - Urgent transactions
+     - Others per access
+     - Back-invalidation rounds
+   * - Time-critical work allowed in the pool
+     - 12
+     - 11
+     - 11
+   * - Reserved entries only, ``TC_ENTRIES`` at 2 (reset)
+     - 9
+     - 8
+     - 11
+   * - Reserved entries only, ``TC_ENTRIES`` at 1 for every cluster
+     - 5
+     - 4
+     - 11
+
+The region is looked up before eligibility, so the admission term ``A`` is
+two cycles (the scheduler's register and the tracker's line compare), and
+at the pins eligibility comes one cycle later than it would with the lookup
+after admission.
+
 Bounds under the reset table
 ----------------------------
 
