@@ -1813,7 +1813,8 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
      - ``STATUS``
      - RO
      - [0] init done, [1] swap pending, [12:8] current slot, [16] frame
-       parity (toggles at every frame boundary)
+       parity (0 in the first frame after reset, toggles at every frame
+       boundary)
    * - 0x00C
      - ``SWAP``
      - W1S
