@@ -4,8 +4,8 @@ import cocotb
 
 from lib.latency import RETIRE_ALLOWANCE
 from lib.registers import COMPACK_TIMEOUT, REGION, REGION_STRIDE
-from lib.steps import best_effort_line, expect_equal, shared_line, standard_regions, start
-from model.encodings import Req
+from lib.steps import UNMAPPED_BASE, best_effort_line, expect_equal, shared_line, standard_regions, start
+from model.encodings import Err, Req, line_of
 
 TC_ENTRIES = 0x030
 REGION_BUSY = 0x034
@@ -19,6 +19,7 @@ TC_REGION = 0
 # keeps a tracker entry busy that long after its response
 HOLD = 200
 LONGEST_TIMEOUT = 255
+STRAY_REQUESTS = 32
 
 
 def hold_compack(lines):
@@ -154,5 +155,19 @@ async def test_tc_admission(dut):
     await region_busy_clears(env, held)
     await regs.program_region(standard_regions()[TC_REGION])
     await regs.write(TC_ENTRIES, TC_ENTRIES_RESET)
+    await env.quiesce()
+
+    # A request in no region hits none, so REGION_BUSY stays 0 while a
+    # stream of them is admitted
+    stray = [agent.request(Req.READ_SHARED, line_of(UNMAPPED_BASE) + index) for index in range(STRAY_REQUESTS)]
+    reads = 0
+    while not all(txn.answered.is_set() for txn in stray):
+        busy = await regs.read(REGION_BUSY)
+        reads += 1
+        if busy:
+            env.fail(f"REGION_BUSY read {busy:#x} while only requests outside every region were live")
+    for txn in stray:
+        expect_equal(env, f"error of the read of unmapped line {txn.line:#x}", txn.err, Err.DECODE)
+    env.log.info(f"REGION_BUSY read 0 in all {reads} reads during {STRAY_REQUESTS} unmapped reads")
     await env.quiesce()
     env.finish()
