@@ -158,12 +158,16 @@ async def test_tc_admission(dut):
     await env.quiesce()
 
     # A request in no region hits none, so REGION_BUSY stays 0 while a
-    # stream of them is admitted
+    # stream of them is admitted. Back-to-back reads would sample only every
+    # other cycle, so the gap between reads varies to reach every cycle of a
+    # slot.
     stray = [agent.request(Req.READ_SHARED, line_of(UNMAPPED_BASE) + index) for index in range(STRAY_REQUESTS)]
     reads = 0
     while not all(txn.answered.is_set() for txn in stray):
         busy = await regs.read(REGION_BUSY)
         reads += 1
+        if reads % 3:
+            await env.cycles(reads % 3)
         if busy:
             env.fail(f"REGION_BUSY read {busy:#x} while only requests outside every region were live")
     for txn in stray:
