@@ -1378,7 +1378,7 @@ transactions. An entry holds a time-critical transaction from the
 admission of that transaction until it retires. With the limit at 1, the
 other reserved entry stays open to best-effort heads. AXI ports and the
 maintenance engine have one reserved entry each, so no limit applies to
-them. The admitted transaction takes the lowest-numbered free entry it may
+them, and their time-critical pieces and line operations run one at a time. The admitted transaction takes the lowest-numbered free entry it may
 take, reserved entries before the pool.
 
 For example, cluster 1 has a time-critical ReadShared in entry 2 and
