@@ -1481,9 +1481,15 @@ time through the registers at 0xC00, and the engine turns the command into
 line operations. Each line operation is an ordinary transaction of requester
 8. It is admitted in the engine's slots (slot 31 of both reset tables) or in
 reclaimed slots, runs in the engine's reserved tracker entry (or a pool
-entry, when it is best-effort), is checked against the region table and is serialized with every
-other transaction on its line. The engine keeps several line operations in
-flight, never two on one line, and issues them in walk order.
+entry, when it is best-effort), is checked against the region table and is
+serialized with every other transaction on its line. The engine keeps
+several line operations in flight, never two on one line, and issues them
+in walk order.
+
+Line operations in a time-critical region run one at a time in entry 12.
+Their snoops all carry that entry's identifier, so after a late snoop
+answer the next ones that snoop the late cluster time out at once until the
+answer arrives (see `Snoop timeout`_).
 
 Operations
 ~~~~~~~~~~
