@@ -71,18 +71,26 @@ class Lines:
 
 
 class ReadLog:
-    """First ARVALID cycle and ARID of every DRAM read, by line."""
+    """First ARVALID cycle and ARID of every DRAM read, and the cycle of its
+    last beat, by line."""
 
     def __init__(self, env):
         self.reads = {}
+        self.done = {}
         dram = env.dram
         accept = dram.accept_read
+        finish = dram.finish_read
 
-        def logged(cycle, ident, address):
+        def accepted(cycle, ident, address):
             self.reads.setdefault(line_of(address), []).append((dram.ar_since, ident))
             accept(cycle, ident, address)
 
-        dram.accept_read = logged
+        def finished(read, cycle):
+            self.done.setdefault(read.line, []).append(cycle)
+            finish(read, cycle)
+
+        dram.accept_read = accepted
+        dram.finish_read = finished
 
     def first(self, env, line):
         seen = self.reads.get(line)
