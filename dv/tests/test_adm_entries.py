@@ -7,10 +7,10 @@ from cocotb.triggers import ClockCycles
 
 from lib.env import SEED_STRIDE
 from lib.latency import ADMISSION_SLACK, CLUSTER_ELIGIBLE, PIN_DELAY, RETIRE_ALLOWANCE, line_bound, reset_table
-from lib.registers import ALL_REQUESTERS, CLUSTERS, RegionSetting
+from lib.registers import ALL_REQUESTERS, CLUSTERS, MAX_LATENCY, MONITOR_STRIDE, RegionSetting
 from lib.steps import expect_equal, expect_outcome, start
 from lib.traffic import IoTraffic
-from model.encodings import MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, Req, State, line_of
+from model.encodings import MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, Err, Req, State, line_of
 
 TC_ENTRIES = 0x030
 REGION_BUSY = 0x034
@@ -24,6 +24,10 @@ BE_LIMIT = 0x002F_FFFF
 IO_BASE = 0x0060_0000
 IO_LIMIT = 0x006F_FFFF
 TC_HOSTS = CLUSTERS | (1 << MAINT_REQUESTER)
+RESTRICTED_BASE = 0x0080_0000
+RESTRICTED_LIMIT = 0x0080_FFFF
+RESTRICTED_HOST = 0
+UNMAPPED_BASE = 0x0090_0000
 
 
 def admission_regions():
@@ -381,4 +385,67 @@ async def test_adm_limit_under_traffic(dut):
     if counts["tc_pairs"] == 0 or counts["tc_waited"] == 0:
         env.fail(f"traffic never reached a case it is meant to reach: {counts}")
     expect_equal(env, "TC_ENTRIES at the end", await env.regs.read(TC_ENTRIES), adm.limits)
+    env.finish()
+
+
+@cocotb.test()
+async def test_adm_error_heads(dut):
+    """A head answered with an error is best-effort, so at TC_ENTRIES 1 it
+    goes beside a live time-critical read instead of waiting for it."""
+    restricted = RegionSetting(3, RESTRICTED_BASE, RESTRICTED_LIMIT, 1 << RESTRICTED_HOST, shareable=True,
+                               time_critical=True)
+    env = await start(dut, regions=admission_regions() + [restricted], seed=404, watchdog=20_000)
+    env.dram.slowest = True
+    adm = Admission(env)
+    lines = Lines()
+    for cluster in range(NUM_CLUSTERS):
+        if cluster == RESTRICTED_HOST:
+            continue
+        await adm.set_limit(cluster, 1)
+        for address, err in ((RESTRICTED_BASE, Err.NON_DATA), (UNMAPPED_BASE, Err.DECODE)):
+            first = adm.read(cluster, lines.tc(), True)
+            refused = env.clusters[cluster].request(Req.READ_SHARED, line_of(address) + cluster)
+            await adm.settle([first, refused])
+            expect_equal(env, f"cluster {cluster} read at {address:#x}", refused.err, err)
+            if refused.end_cycle >= first.compack_cycle:
+                env.fail(f"cluster {cluster} read refused with {err.name} waited for the time-critical read "
+                         f"(answer in cycle {refused.end_cycle}, CompAck in cycle {first.compack_cycle})")
+            adm.check_data(cluster, first)
+            await env.quiesce()
+    env.finish()
+
+
+@cocotb.test()
+async def test_adm_monitor_wait(dut):
+    """MAX_LATENCY starts from eligibility, so the wait of a time-critical
+    head for its limit is not in it."""
+    env, adm, lines = await setup(dut, seed=405)
+    for cluster in range(NUM_CLUSTERS):
+        await adm.set_limit(cluster, 1)
+        await env.regs.write(MAX_LATENCY + MONITOR_STRIDE * cluster, 0)
+        cleared = env.cycle
+        txns = [adm.read(cluster, lines.tc(), True) for _ in range(3)]
+        await adm.settle(txns)
+        await env.quiesce()
+        await env.cycles(4)
+        monitor = await env.regs.read(MAX_LATENCY + MONITOR_STRIDE * cluster) & 0xFFFF
+
+        # Eligibility lies after the CompAck of the read before (its entry
+        # retires later) and at or before start_bound
+        highest, lowest = 0, 0
+        previous = None
+        for txn in txns:
+            if txn.issue_cycle <= cleared:
+                env.fail("a read was sent before MAX_LATENCY was cleared")
+            earliest = txn.issue_cycle + CLUSTER_ELIGIBLE
+            if previous is not None:
+                earliest = max(earliest, previous.compack_cycle)
+            highest = max(highest, txn.end_cycle - PIN_DELAY - earliest)
+            lowest = max(lowest, txn.end_cycle - PIN_DELAY - adm.start_bound(cluster, txn, True))
+            previous = txn
+        if not lowest <= monitor <= highest:
+            env.fail(f"MAX_LATENCY[{cluster}] is {monitor}, the pins allow {lowest} to {highest}")
+        env.log.info(f"MAX_LATENCY[{cluster}] {monitor}, pins allow {lowest} to {highest}")
+        for txn in txns:
+            adm.check_data(cluster, txn)
     env.finish()
