@@ -1388,9 +1388,16 @@ reclaimed ones, until entry 2 retires. Had the head been best-effort, it
 would have been eligible for entry 3 in cluster 1's next slot, and for entry
 3 or a free pool entry in a reclaimed slot.
 
-Lowering a limit does not affect transactions already admitted. A cluster
-that holds more time-critical transactions than its new limit admits no
-further time-critical head until enough of them retire.
+A write to ``TC_ENTRIES`` whose access phase is in cycle ``w`` applies to
+admissions in cycle ``w + 1`` or later. Lowering a limit does not affect
+transactions already admitted. A cluster that holds more time-critical
+transactions than its new limit admits no further time-critical head until
+enough of them retire.
+
+The owner of a slot takes part in the round robin when its own slot is
+reclaimed. So a best-effort head whose reserved entries are all busy can be
+admitted into a pool entry in a slot its requester owns, and that slot
+counts in both ``IDLE_SLOTS`` and ``RECLAIMED_SLOTS``.
 
 An entry is busy from admission until its transaction retires. It retires
 after its last response beat, its CompAck (or CompAck timeout), its
@@ -1472,6 +1479,12 @@ and 4 are answered as the table then stands (``ErrDecode``, unless another
 enabled region matches). The earliest read of step 2 has its access phase
 two cycles after the write of step 1, which is in time for the last
 transaction admitted under the old attributes.
+
+Each piece of an AXI burst is a transaction of its own. For example, a
+16-line read burst into region 2 that is still running when software
+disables region 2 answers its remaining pieces with ``ErrDecode``, and
+``REGION_BUSY`` bit 2 can read 0 between two of its pieces. The procedure
+covers the pieces that were admitted, not the whole burst.
 
 Maintenance engine
 ------------------
@@ -1853,7 +1866,8 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
      - RW
      - [2c+1:2c] how many of cluster ``c``'s reserved entries may hold
        time-critical transactions at once, 1 or 2, reset 2 (0xAA). A write
-       of 0 or 3 leaves that field unchanged. No effect in the pool build.
+       of 0 or 3 leaves that field unchanged. The pool build keeps the
+       register the same way, but it has no effect there.
    * - 0x034
      - ``REGION_BUSY``
      - RO

@@ -272,6 +272,10 @@ transaction.
      - 4
      - 11
 
+The bound formula above does not depend on ``TC_ENTRIES``. Lowering a
+limit only removes urgent contenders, so a bound computed for the reset
+value also holds at 1.
+
 The region is looked up before eligibility, so the admission term ``A`` is
 two cycles (the scheduler's register and the tracker's line compare), and
 at the pins eligibility comes one cycle later than it would with the lookup
