@@ -4,13 +4,12 @@ import random
 
 import cocotb
 
+from lib.bounds import line_bound, reset_table, swap_wait
 from lib.registers import ACTIVE_SLOT, STATUS, STATUS_SWAP_PENDING
 from lib.steps import expect_equal, final_image, start
 from model.encodings import MAINT_REQUESTER, NUM_SLOTS, reset_slot_owner
 from test_latency_random import CLUSTER_BOUND, regions, run_latency
 
-# Latency bound section, across a table swap: W = 8 x (32 - 24 + 7) - 1
-SWAP_BOUND = 439
 OLD_SLOTS = (0, 8, 16, 24)
 NEW_SLOTS = (7, 15, 23, 31)
 AXI_PORT_3 = 7
@@ -24,6 +23,10 @@ def new_table():
         owners[slot] = AXI_PORT_3
     owners[OLD_SLOTS[3]] = MAINT_REQUESTER
     return owners
+
+
+# Across the swap W grows to 8 x (32 - 24 + 7) - 1 for cluster 0
+SWAP_BOUND = line_bound(0, regions()[0], None, wait=swap_wait(reset_table(), new_table(), 0))
 
 
 @cocotb.test()

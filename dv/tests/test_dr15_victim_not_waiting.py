@@ -4,11 +4,11 @@ import random
 
 import cocotb
 
+from lib.bounds import line_bound, reset_table
 from lib.registers import CLUSTERS, RegionSetting
 from lib.setstress import back_invalidation_rounds, run_set_stress, set_lines
 from lib.steps import SHARED_BASE, SHARED_LIMIT, final_image, start
 
-CLUSTER_BOUND = 383
 MAINTENANCE = 1 << 8
 CYCLES = 14_000
 
@@ -20,6 +20,7 @@ async def test_dr15_victim_not_waiting(dut):
     bound."""
     regions = [RegionSetting(0, SHARED_BASE, SHARED_LIMIT, CLUSTERS | MAINTENANCE, shareable=True,
                              time_critical=True)]
+    cluster_bound = line_bound(0, regions[0], reset_table())
     env = await start(dut, regions=regions, seed=75, watchdog=CYCLES + 40_000)
     env.track_model = False
     lines = set_lines(10)
@@ -42,7 +43,7 @@ async def test_dr15_victim_not_waiting(dut):
         for opcode, values in agent.latencies.items():
             for latency in values:
                 worst = max(worst, latency)
-                if latency > CLUSTER_BOUND:
-                    env.fail(f"{agent.name} {opcode.name} took {latency} cycles, bound {CLUSTER_BOUND}")
-    env.log.info(f"maximum cluster latency {worst} cycles, bound {CLUSTER_BOUND}")
+                if latency > cluster_bound:
+                    env.fail(f"{agent.name} {opcode.name} took {latency} cycles, bound {cluster_bound}")
+    env.log.info(f"maximum cluster latency {worst} cycles, bound {cluster_bound}")
     await final_image(env, rng=random.Random(75))

@@ -2,6 +2,7 @@
 
 import cocotb
 
+from lib.bounds import TERMS
 from lib.latency import LatencyChecker
 from lib.registers import CLUSTERS, IO_PORTS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
@@ -12,7 +13,6 @@ from model.encodings import MAINT_REQUESTER, Err, Req
 TRIALS = 8
 WARMUP = 400
 GAP = 2
-SERVICE = 51
 
 
 def regions():
@@ -75,7 +75,7 @@ async def test_latency_clean_physical(dut):
     env.dram.slowest = False
 
     env.log.info(f"reads behind a clean to physical storage took {waits} cycles from request to last beat, "
-                 f"against S = {SERVICE} for the service alone")
+                 f"against S = {TERMS.service} for the service alone")
     checker.check(requesters=(1, 2, 4, 5, 6, 7))
     await checker.check_monitors()
     await final_image(env, sample=64, rng=env.rng)

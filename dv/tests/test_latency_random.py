@@ -4,15 +4,13 @@ import random
 
 import cocotb
 
+from lib.bounds import line_bound, reset_table
 from lib.latency import LatencyChecker
 from lib.registers import ALL_REQUESTERS, CLUSTERS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
     final_image, shared_line, start
 from lib.traffic import ClusterTraffic, IoTraffic
 
-# Latency bound section, reset table: a cluster on a time-critical region
-# of the four clusters and the maintenance engine
-CLUSTER_BOUND = 383
 REQUIRED_BOUND = 384
 MAINTENANCE = 1 << 8
 
@@ -29,6 +27,10 @@ def regions():
         RegionSetting(1, BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, ALL_REQUESTERS, shareable=True,
                       time_critical=False),
     ]
+
+
+# A cluster on the time-critical region of the four clusters and the engine, reset table
+CLUSTER_BOUND = line_bound(0, regions()[0], reset_table())
 
 
 async def run_latency(env, seed, cycles, io_workers=8, cluster_gap=(0, 24)):

@@ -5,27 +5,10 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from model.encodings import (
-    FIRST_IO_REQUESTER, MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, NUM_REQUESTERS, NUM_SLOTS, SLOT_CYCLES,
-    line_of, reset_slot_owner,
-)
+from model.encodings import FIRST_IO_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, NUM_REQUESTERS, line_of
 
+from .bounds import PORT_DECODE, RETIRE_ALLOWANCE, line_bound, register_bound, reset_table
 from .registers import BOUND, MAX_LATENCY, OVER_COUNT
-
-# Terms of the bound in cycles (latency bound section, Terms)
-ADMISSION = 3
-SERVICE = 51
-HOLD = 63
-MAINTENANCE_HOLD = 40
-BACK_INVALIDATION = 37
-# Wp, for regions where a clean to physical storage or a partial AXI write
-# can queue a write that a later read of the line waits for
-WRITE_QUEUE_WAIT = 104
-
-# Measuring at the pins (latency bound section): the port's decode time and
-# how long an entry may stay busy after its last response beat
-PORT_DECODE = 2
-RETIRE_ALLOWANCE = 46
 
 # Measured latency (interface specification): a request on the pins in cycle
 # t is eligible in t + 3 at the earliest, or two cycles after its last
@@ -44,60 +27,6 @@ AXI_PIN_DELAY = {"read": 6, "write": 2}
 
 # Unseen delay from a request credit pulse to the next request's eligibility
 ADMISSION_SLACK = 2
-OTHER_REQUESTERS = (1 << (NUM_CLUSTERS + NUM_IO_PORTS)) - 1
-
-
-def reset_table():
-    return [reset_slot_owner(slot) for slot in range(NUM_SLOTS)]
-
-
-def slot_wait(table, requester):
-    """W(r): from one cycle after the start of an owned slot to the start of
-    the next, over the longest gap, wrapping."""
-    owned = [slot for slot, owner in enumerate(table) if owner == requester]
-    if not owned:
-        return None
-    gaps = [(owned[(index + 1) % len(owned)] - slot) % NUM_SLOTS or NUM_SLOTS for index, slot in enumerate(owned)]
-    return SLOT_CYCLES * max(gaps) - 1
-
-
-def region_terms(requester, region, write_queue=False):
-    """P(r) * H + Hm + B, and Wp where asked, for a line of one region. No
-    other maintenance operation can be ahead of one of the engine's own."""
-    others = bin(region.host_mask & OTHER_REQUESTERS & ~(1 << requester)).count("1")
-    terms = others * HOLD + (WRITE_QUEUE_WAIT if write_queue else 0)
-    if (region.host_mask >> MAINT_REQUESTER) & 1 and requester != MAINT_REQUESTER:
-        terms += MAINTENANCE_HOLD
-    if region.shareable:
-        terms += BACK_INVALIDATION
-    return terms
-
-
-def service(requester):
-    """S, or for the engine its own line operation."""
-    return MAINTENANCE_HOLD if requester == MAINT_REQUESTER else SERVICE
-
-
-def line_bound(requester, region, table, write_queue=False):
-    """L(r) for a transaction on a line of region, or None when the
-    requester owns no slot."""
-    wait = slot_wait(table, requester)
-    if wait is None:
-        return None
-    terms = region_terms(requester, region, write_queue) if region is not None else 0
-    return wait + ADMISSION + terms + service(requester)
-
-
-def register_bound(requester, regions, table, write_queue_regions=()):
-    """BOUND[r] as software programs it: the worst region the requester can reach."""
-    wait = slot_wait(table, requester)
-    if wait is None:
-        return None
-    reachable = [(index, region) for index, region in enumerate(regions)
-                 if region.enable and (region.host_mask >> requester) & 1]
-    terms = max((region_terms(requester, region, index in write_queue_regions) for index, region in reachable),
-                default=0)
-    return wait + ADMISSION + terms + service(requester)
 
 
 @dataclass
@@ -252,7 +181,7 @@ class LatencyChecker:
         index, region = self.env.model.region_for(line)
         if region is None or not (region.host_mask >> requester) & 1:
             return line_bound(requester, None, self.table)
-        return line_bound(requester, region, self.table, index in self.write_queue_regions)
+        return line_bound(requester, region, self.table, write_queue=index in self.write_queue_regions)
 
     def cluster_rows(self, since):
         """The monitor counts from eligibility to one cycle before the last
@@ -340,7 +269,7 @@ class LatencyChecker:
     async def program_bounds(self, regions, requesters=range(NUM_REQUESTERS)):
         regs = self.env.regs
         for requester in requesters:
-            bound = register_bound(requester, regions, self.table, self.write_queue_regions)
+            bound = register_bound(requester, regions, self.table, write_queue_regions=self.write_queue_regions)
             await regs.write(BOUND + 0x10 * requester, bound or 0)
 
     async def check_monitors(self):

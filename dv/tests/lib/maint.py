@@ -6,7 +6,8 @@ from cocotb.triggers import FallingEdge
 from model.encodings import DIRTY_STATES, LINE_BYTES, MAINT_REQUESTER, NUM_CLUSTERS, Err, State, address_of
 from model.maint_model import Command, MaintModel, MaintOp
 
-from .registers import IRQ_ENABLE, IRQ_STATUS
+from .bounds import line_bound, reset_table
+from .registers import CLUSTERS, IRQ_ENABLE, IRQ_STATUS, RegionSetting
 from .steps import expect_equal, own_snoops
 
 MAINT_OP = 0xC00
@@ -38,9 +39,10 @@ IRQ_MAINT_ERROR = 1 << 6
 ADDRESS_LOW_MASK = 0xFFFF_FFC0
 MAINTENANCE = 1 << MAINT_REQUESTER
 
-# Latency bound section: the engine on a region of the four clusters and
-# the engine, for every operation but clean to physical storage
-ENGINE_BOUND = 587
+# The engine on a region of the four clusters and the engine, for every
+# operation but clean to physical storage
+ENGINE_BOUND = line_bound(MAINT_REQUESTER, RegionSetting(0, 0, 0, CLUSTERS | MAINTENANCE, shareable=True),
+                          reset_table())
 
 # Line conditions of the coverage table
 CONDITIONS = ("absent", "clean", "dirty_cluster", "dirty_slc", "dirty_both", "shared")

@@ -8,10 +8,11 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiBurstType
 
-from model.encodings import LINE_BYTES, NUM_SLOTS, SLOT_CYCLES, AxiResp, Err, initial_line, line_of
+from model.encodings import LINE_BYTES, AxiResp, Err, initial_line, line_of
 from model.home_model import HomeModel
 from model.scoreboard import Scoreboard
 
+from .bounds import POOL, PORT_DECODE, RETIRE_ALLOWANCE, pool_reset_table, register_bound
 from .dram import DramModel
 from .env import CLOCK_NS, SEED_STRIDE, IoPort, TestbenchError
 from .registers import STATUS, STATUS_INIT_DONE, Registers, RegionSetting
@@ -21,14 +22,6 @@ POOL_MAINT_REQUESTER = 8
 PORT_HOSTS = 0x0FF
 ACTIVITY_BITS = 5
 
-# Latency bound terms, in cycles
-ADMISSION = 3
-SERVICE = 51
-HOLD = 63
-MAINTENANCE_HOLD = 40
-WRITE_QUEUE_WAIT = 104
-PORT_DECODE = 2
-RETIRE_ALLOWANCE = 46
 
 # Address map of the pool tests
 SHARED_BASE = 0x0010_0000
@@ -52,10 +45,6 @@ SWEEP_LIMIT = 0x01FF_FFFF
 LOCKED = 0x03
 ONE_WAY = 0x80
 UPPER_WAYS = 0xFC
-
-
-def pool_reset_table():
-    return [POOL_MAINT_REQUESTER if slot == NUM_SLOTS - 1 else slot % NUM_PORTS for slot in range(NUM_SLOTS)]
 
 
 def line_at(base, index):
@@ -90,28 +79,11 @@ def pool_regions():
     return regions
 
 
-def slot_wait(table, requester):
-    """From one cycle after the start of an owned slot to the start of the
-    next, over the longest gap, wrapping."""
-    owned = [slot for slot, owner in enumerate(table) if owner == requester]
-    if not owned:
-        return None
-    gaps = [(owned[(index + 1) % len(owned)] - slot) % NUM_SLOTS or NUM_SLOTS for index, slot in enumerate(owned)]
-    return SLOT_CYCLES * max(gaps) - 1
-
-
 def latency_bound(requester, regions, table=None):
-    """L(r) = W(r) + A + P(r) * H + Hm + Wp + S for the pool build, where no
-    filter means no back-invalidation (B = 0). Every port writes partial
-    lines, so a read can wait for a partial write queued toward DRAM (Wp)."""
+    """BOUND of a pool port. Every port writes partial lines, so a read can
+    wait for a partial write queued toward DRAM (Wp) in every region."""
     table = pool_reset_table() if table is None else table
-    wait = slot_wait(table, requester)
-    if wait is None:
-        return None
-    reachable = [region for region in regions if (region.hosts >> requester) & 1]
-    others = max((bin(region.hosts & PORT_HOSTS & ~(1 << requester)).count("1") for region in reachable), default=0)
-    maintenance = any((region.hosts >> POOL_MAINT_REQUESTER) & 1 for region in reachable)
-    return wait + ADMISSION + others * HOLD + (MAINTENANCE_HOLD if maintenance else 0) + WRITE_QUEUE_WAIT + SERVICE
+    return register_bound(requester, regions, table, POOL, write_queue_regions=range(len(regions)))
 
 
 class PoolModel(HomeModel):
