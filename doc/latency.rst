@@ -14,27 +14,29 @@ the bound is
    L(r) = W(r) + A + P(r) * H + Hm + B + S
 
 The bound follows from three properties of the design. A slot owner that is
-eligible at slot start is always admitted. After admission nothing waits on
-the requester or on a structural resource that another transaction can hold
-for long. The same-line chain ahead of a transaction holds at most one
-transaction from each other requester, at most one maintenance line
-operation and at most one back-invalidation.
+eligible at slot start is always admitted. After admission every resource
+that entries share grants each waiting request within a fixed number of
+turns, so every wait is a count of cycles that goes into one of the terms.
+The same-line chain ahead of a transaction holds at most one transaction
+from each other requester, at most one maintenance line operation and at
+most one back-invalidation.
 
 Each term is checked on its own in every simulation. Every tracker entry
 counts the cycles of the terms it lives through and asserts the figures of
-the tables below (``slh_tracker_entry_terms``), and admission to release is
+its own class (``slh_tracker_entry_terms``), and admission to release is
 asserted in the tracker chains. The figures follow the snoop and CompAck
-contracts programmed in ``SNOOP_TIMEOUT`` and ``COMPACK_TIMEOUT``. A term is
-not checked for a transaction that saw its contract broken (a late snoop, a
-late CompAck or a DRAM error). The tests also compare whole latencies with
-the bounds, and the results are in the last section.
+contracts programmed in ``SNOOP_TIMEOUT`` and ``COMPACK_TIMEOUT`` and the
+contender counts of the region table. A term is not checked for a
+transaction that saw its contract broken (a late snoop, a late CompAck or a
+DRAM error). The tests also compare whole latencies with the bounds, and
+the results are in the last section.
 
 Terms
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 58 30
+   :widths: 12 50 38
 
    * - Term
      - Meaning
@@ -53,33 +55,34 @@ Terms
      - 3
    * - ``S``
      - Service, from release to the cycle the last response beat leaves
-       the home. The snoop round and the DRAM read run in parallel, so only
-       the longer of the two counts.
-     - 3 + max(32, 46) + 2 = 51
+       the home. The snoop round, the DRAM read and the SLC read run side by
+       side, so only the longest counts.
+     - ``t + 2 + Wch`` (see `Hold paths`_). 116 for an urgent cluster read.
    * - ``H``
      - Time one cluster or IO predecessor holds the line, from its release
        to the release of the next transaction on the line. It ends when the
-       last response beat has left, CompAck is in and the SLC write is done.
-     - S + 8 + 4 = 63
+       last response beat has left, CompAck is in, and every SLC write,
+       write-queue write and SLC way drop owed for the line is done.
+     - Longest of the four hold paths. 339 for an urgent entry.
    * - ``P(r)``
      - Number of other clusters and AXI ports that can reach the line,
        counted from the host mask of its region.
      - 3 for a cluster in a region of the four clusters
    * - ``Hm``
      - One maintenance line operation ahead, when the engine is in the host
-       mask. Lookup and snoop round, then the dirty line is written into the
-       SLC. SLC-only operations release the line once it is in the write
-       queue. A clean to physical storage also copies the SLC line into the
-       write queue, which takes at least 3 more cycles that the figure does
-       not count yet (design review RV2-1).
-     - 3 + 32 + 5 = 40, or 0 if the engine cannot reach the region
+       mask. Lookup and snoop round or SLC read, then the dirty line is
+       written into the SLC or the write queue.
+     - Longest of the last three hold paths. 325 for an urgent entry, or 0
+       if the engine cannot reach the region.
    * - ``B``
      - One back-invalidation ahead, from its release to the release of the
-       transaction behind it. A snoop round to the present clusters, then
-       the dirty data is written into the SLC or the write queue.
-     - 32 + 5 = 37, or 0 in a private region
+       transaction behind it. A snoop round to the present clusters, an SLC
+       lookup of the victim line, then the dirty data goes into the SLC or
+       the write queue. It is urgent in every entry.
+     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5``. 314, or 0 in a
+       private region.
 
-The components of ``S``, ``H``, ``Hm`` and ``B`` are the following.
+The components without any wait are the following.
 
 .. list-table::
    :header-rows: 1
@@ -100,6 +103,9 @@ The components of ``S``, ``H``, ``Hm`` and ``B`` are the following.
      - 46
      - The 40-cycle DRAM limit, plus issuing the AR after lookup and bringing
        the last beat into the tracker
+   * - SLC read
+     - 4
+     - Bank read, registered SRAM output, and the line into the entry
    * - Response
      - 2
      - Tracker to the port's response channel
@@ -109,21 +115,180 @@ The components of ``S``, ``H``, ``Hm`` and ``B`` are the following.
        pins, which is one cycle after it leaves the home. The port registers
        CompAck, the entry finishes with the line in the next cycle, and the
        next entry on the line is released in the first cycle without the
-       claim. A late CompAck is cut off by its timer. The SLC fill of a read
-       runs in the same cycles.
-   * - SLC write of snooped dirty data
+       claim. A late CompAck is cut off by its timer.
+   * - SLC or write-queue write
      - 5
      - The line reaches the SLC bank or the memory write queue
+   * - Port buffer read
+     - 1
+     - The port registers the line before the shared bus carries it
+
+Hold paths
+~~~~~~~~~~
+
+A released entry settles (every source of its outcome has answered) after
+``t`` cycles, answers, and then finishes the work it owes the line. The
+waits ``W...`` are those of the entry's class from the next section.
+
+.. code-block:: text
+
+   t  = Wlkp + 3 + max(Wrnd + 32, War + 46, Wslc + 4)
+        + (Wbuf + 1 for a transaction with write data)
+   S  = t + 2 + Wch
+   H  = max(S + 12,                           response, then CompAck
+            max(t, Wlkp + 3 + Wv) + Wslc + 5, victim read, then SLC write
+            t + Wq + 5,                       write into the write queue
+            t + Wlkp + 4)                     drop of an unused SLC way
+   Hm = the last three paths of H, with t of a transaction without write data
+   B  = Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5
+
+The victim read starts right after the lookup, next to the snoop round and
+the DRAM read, and the fill that overwrites the victim's way waits for it.
+A fill that gets no data gives its way back with a second lookup, which is
+the last path.
+
+Arbitration after admission
+---------------------------
+
+Every tracker entry has a class. It is urgent when the region of its
+transaction is time critical (``REGION_CTRL.time_critical`` at its region
+lookup), and best-effort otherwise. The work of a back-invalidation (its
+snoop round, its SLC lookup, its SLC write and its write into the memory
+write queue) is urgent in every entry, because a time-critical transaction
+can wait behind the back-invalidation on the victim line (design review
+RV2-9).
+
+Five resources of the tracker share one kind of arbiter: the port buffer
+read, the lookup pipeline, the snoop round issue, the SLC data port and the
+port into the memory write queue. It grants urgent requests first, with one
+round-robin pointer for both classes. While an urgent request waits, every
+other urgent requester is therefore granted at most once ahead of it. After
+8 urgent grants in a row with a best-effort request waiting, the next grant
+goes to the best-effort class, so best-effort work cannot starve. A
+stalled grant keeps its turn, except that a victim read is not offered to
+the SLC data port while the SLC victim buffer is full. It would otherwise
+hold every other SLC access behind the write queue.
+
+The memory write queue takes lines from the tracker and from the victim
+buffer. When both wait, they take turns for the room that frees, because a
+steady stream of tracker writes could otherwise starve the victim buffer
+and every fill behind it. The queue itself stays in order on one write ID,
+with no priority, so DRAM sees the writes of a line in age order (design
+review RV2-10). The memory port issues DRAM read addresses urgent first and
+round-robin.
+
+The response and data channels of a requester stay round-robin over the
+entries of that requester, and a line that has started finishes its four
+beats. Serving the reserved entries first would cut an owned-slot
+transaction's wait to 8 cycles, but a predecessor on the chain can sit in a
+pool entry, and with reserved entries first a pool entry can wait about 34
+cycles. Every predecessor counts with the longest hold of its class, so
+round-robin (16 cycles for every entry of a cluster) gives the smaller
+bound.
+
+Contenders
+~~~~~~~~~~
+
+The waits of the urgent class depend on how many entries can make urgent
+requests, and we count them from the host masks of the time-critical
+regions. ``uE`` counts the urgent entries: the reserved entries of every
+requester in a time-critical host mask, the pool entries when any region is
+time critical (a reclaimed slot can put a time-critical transaction there),
+and in the hn build every entry that can hold a cluster read, because any
+of those can start a back-invalidation. ``uR`` counts the urgent snoop
+rounds: the own rounds of the entries of the first two kinds, and one
+back-invalidation round for every entry that can hold a cluster read.
+
+For example, with one time-critical region whose host mask holds the four
+clusters and the engine, the hn build has ``uE`` = 12 (entries 0 to 7, 12
+and 13 to 15) and ``uR`` = 12 + 11 = 23. Without a time-critical region it
+still has ``uE`` = 11 and ``uR`` = 11 from the back-invalidations.
+
+Waits of each class
+~~~~~~~~~~~~~~~~~~~
+
+An urgent request waits for one grant of every other urgent requester,
+``n = uE - 1`` at the entry arbiters and ``nR = uR - 1`` at the round
+issue, plus the best-effort turns that fall into that time,
+``b(n) = 1 + floor(n / 8)``. A best-effort request waits for one grant of
+each other entry (``m`` = 15) and, when any region is time critical, for 8
+urgent grants before each of those and before its own, so
+``g = 9 * (m + 1) - 1`` = 143 grants. Without a time-critical region
+``g = m``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 22 30
+
+   * - Wait
+     - Urgent
+     - Best-effort
+     - Urgent, example above
+   * - Port buffer read ``Wbuf``
+     - ``n + b(n)``
+     - ``g``
+     - 13
+   * - Lookup ``Wlkp``
+     - ``2 * (n + b(n)) + 1``
+     - ``2 * g + 1``
+     - 27
+   * - Snoop round issue ``Wrnd``
+     - ``nR + b(nR)``
+     - ``g``
+     - 25
+   * - SLC data port ``Wslc``
+     - ``n + b(n)``
+     - ``g``
+     - 13
+   * - DRAM read address ``War``
+     - ``2 * n``
+     - ``2 * g``
+     - 22
+   * - Room in the write queue for a write ``Wq`` or a victim read ``Wv``
+     - ``Q(2 * (n + b(n) + 1))``
+     - ``Q(2 * (g + 1))``
+     - 222
+   * - Response and data channel ``Wch``
+     - ``4 * (E - 1)``
+     - ``4 * (E - 1)``
+     - 16
+
+A lookup costs two cycles, because the filter and tag arrays are single-port
+SRAMs. Every lookup writes its set back through a four-deep buffer that
+drains only in cycles without a read, so back-to-back lookups enter one
+every second cycle. ``E`` is the number of entries a requester can hold: 5
+for a cluster, 4 for an AXI port of the hn build, 8 for an AXI port of the
+pool build and 4 or 8 for the engine.
+
+``Q(k)`` is the time until ``k`` lines have left the memory write queue. A
+line leaves at its DRAM write response. The oldest line can wait for a DRAM
+read of the same line (46 cycles) and then for its response (40 after its
+AW), so the first line leaves within 87 cycles and every later one within 5
+more, its AW and four W beats. So ``Q(k) = 87 + 5 * (k - 1)``. Every write
+ahead of ours takes a line of room, and with the turns above a victim can
+take one between each two of them, hence the factor 2.
+
+The DRAM read address wait assumes that the memory port gives best-effort
+reads the same turn after 8 urgent ones.
+
+Best-effort requesters
+~~~~~~~~~~~~~~~~~~~~~~
+
+A best-effort requester gets its bound from the turn after 8 urgent grants.
+A bound from the load that the urgent class can offer (admissions come at
+most one per 8-cycle slot) does not hold at the lookup: one urgent transaction can make up to four lookups
+(its access, a back-invalidation's SLC lookup, a drop and a retried
+access), and at two cycles each the urgent class alone can fill the
+pipeline. The fixed turn costs an urgent request ``b(n)`` grants, 2 in the
+example above, and gives every best-effort request a bound.
 
 Waits after admission
 ---------------------
 
 Every wait that a transaction can meet after admission is either one of
-the terms or part of one. The table lists each wait, where it is counted
-and how far the RTL is from its figure. A wait marked open is not yet
-inside the figures in the worst case, so the bound is not yet proven for
-the traffic that causes it. The figures in the last column are worst cases
-of the arbiters as built (round-robin over every entry), not measurements.
+the terms or part of one. The table lists each wait and where it is
+counted. A wait marked open is not yet inside the figures in the worst
+case, so the bound is not yet proven for the traffic that causes it.
 
 .. list-table::
    :header-rows: 1
@@ -137,24 +302,32 @@ of the arbiters as built (round-robin over every entry), not measurements.
      - The next entry is released in the first cycle after a claim ends,
        so a hand-over adds no cycle beyond the hold terms.
    * - Port buffer read of write data
-     - ``S``
-     - One shared read port, round-robin over 16 entries. 1 cycle alone,
-       up to 16 when every entry asks in the same cycle. Open.
+     - ``S`` (``Wbuf``)
+     - One shared read port with the class arbiter. 13 cycles for an
+       urgent entry in the example above.
    * - Lookup arbitration
-     - ``S`` (lookup)
-     - The pipeline takes one request per cycle, round-robin over 16
-       entries. A release alone enters in the next cycle. When many entries
-       are released in the same cycle, as after a back-invalidation that
-       several chains wait for, the last one waits up to 15 cycles. Open.
+     - ``S``, ``H``, ``Hm``, ``B`` (``Wlkp``)
+     - The class arbiter, at two cycles a grant while the set write-back
+       buffer drains. This covers many entries released in the same cycle,
+       as after a back-invalidation that several chains wait for. 27
+       cycles.
    * - Snoop round issue slot
-     - ``S`` (snoop round)
-     - One round per cycle, round-robin over 32 own and back-invalidation
-       rounds. Up to 31 cycles when every entry opens both rounds in the
-       same cycle. Open.
+     - ``S``, ``Hm``, ``B`` (``Wrnd``)
+     - One round per cycle, the class arbiter over 32 own and
+       back-invalidation rounds. 25 cycles.
    * - SLC bank
-     - ``S`` (SLC read), ``H`` (SLC fill)
-     - One access per cycle, round-robin over 16 entries, and a victim read
-       stalls while the victim buffer is full. Open.
+     - ``S`` (SLC read), ``H`` (SLC write) (``Wslc``)
+     - One access per cycle with the class arbiter. A victim read is not
+       offered while the victim buffer is full, so it never holds another
+       access. 13 cycles.
+   * - Room for an SLC victim
+     - ``H``, ``Hm`` (``Wv``)
+     - A victim read waits until the victim buffer has room, which comes
+       when its oldest line enters the write queue. 222 cycles.
+   * - Room in the write queue
+     - ``H``, ``Hm``, ``B`` (``Wq``)
+     - A tracker write waits for its grant and for a free line in the
+       queue, taking turns with the victim buffer. 222 cycles.
    * - Victim in the SLC victim buffer
      - ``S`` (DRAM read)
      - A read of a line that is on its way from the SLC to the write queue
@@ -178,10 +351,10 @@ of the arbiters as built (round-robin over every entry), not measurements.
        ``S + Wp``. Nobody else waits for it, because the line is handed on
        once the copy is queued.
    * - DRAM read address issue
-     - ``S`` (DRAM read)
-     - The memory port offers one AR at a time, round-robin over the
-       entries with a read to issue, so a read waits for at most one AR of
-       every other entry. Open.
+     - ``S`` (``War``)
+     - The memory port issues one AR at a time, urgent first and
+       round-robin, so an urgent read waits for at most two cycles per
+       other urgent read. 22 cycles.
    * - Return path from the write queue
      - ``S`` (DRAM read)
      - A read served from the queue holds DRAM read data for 4 cycles. DRAM
@@ -192,16 +365,11 @@ of the arbiters as built (round-robin over every entry), not measurements.
        against 3 + 46 = 49 in the figures, and reached ``S`` = 59
        (``test_latency_io``).
    * - Response and data channel of the requester
-     - ``S`` (response)
+     - ``S`` (``Wch``)
      - One response and one line at a time per port, round-robin over the
-       entries of the requester. A cluster can hold five entries (two of
-       its own and the pool), so a line can wait for four others, 16
-       cycles. Open.
-
-With the figures above the reset case of a cluster comes to 383 cycles,
-one under the target, so any open wait that reaches its worst case can
-break the target. The directed worst case reaches ``S`` = 49 and ``H`` = 61,
-which leaves 8 cycles for those waits in that case.
+       entries of the requester, and a started line finishes. A cluster
+       can hold five entries, so a line waits for at most four others, 16
+       cycles.
 
 The snoop round and CompAck terms hold only while the clusters keep their
 contracts. A cluster that breaks one costs every other requester at most its
@@ -238,11 +406,17 @@ Bounds under the reset table
 The reset table gives cluster ``c`` slots 2c, 2c+8, 2c+16 and 2c+24. AXI
 ports 0 to 2 get four evenly spaced slots, but AXI port 3 loses slot 31 to
 the maintenance engine, so its longest gap is 16 slots. The engine owns only
-slot 31.
+slot 31. For the hn build we take a time-critical shareable region of the
+four clusters and the engine, a best-effort shareable region of the four
+clusters, the AXI ports and the engine, and a private region of each AXI
+port and the engine. That gives ``uE`` = 12 and ``uR`` = 23. A cluster in
+the first region and the engine are urgent there, and the AXI ports are
+best-effort everywhere. The figures are those of the hold paths with the
+reset contracts (snoop 24, CompAck 8).
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 8 8 8 8 8 8 12
+   :widths: 36 8 6 12 8 8 8 14
 
    * - Case
      - W
@@ -252,71 +426,123 @@ slot 31.
      - B
      - S
      - Bound
-   * - Cluster, time-critical region of the four clusters and the engine
+   * - Cluster, time-critical region
      - 63
      - 3
-     - 3 x 63
-     - 40
-     - 37
-     - 51
-     - 383
-   * - AXI port 0 to 2, shareable region of the four clusters, the port and
-       the engine
+     - 3 x 339
+     - 325
+     - 314
+     - 116
+     - 1838
+   * - AXI port 0 to 2, best-effort shareable region
      - 63
      - 3
-     - 4 x 63
-     - 40
-     - 37
-     - 51
-     - 446
+     - 4 x 2293
+     - 2149
+     - 314
+     - 780
+     - 12481
    * - AXI port 3, same region
      - 127
      - 3
-     - 4 x 63
-     - 40
-     - 37
-     - 51
-     - 510
-   * - AXI port 0 to 2, private region of the port and the engine
+     - 4 x 2293
+     - 2149
+     - 314
+     - 780
+     - 12545
+   * - AXI port 0 to 2, private region
      - 63
      - 3
      - 0
-     - 40
+     - 2149
      - 0
-     - 51
-     - 157
-   * - Maintenance engine, region of the four clusters and the engine
+     - 780
+     - 2995
+   * - Maintenance engine, time-critical region
      - 255
      - 3
-     - 4 x 63
+     - 4 x 339
      - 0
-     - 37
-     - 40
-     - 587
+     - 314
+     - 325
+     - 2253
 
-The requirement for the first case is at most 384 cycles, which leaves 1
-cycle of margin for the open waits above. The table leaves out ``Wp``. It
-holds only while nobody issues clean to physical storage to the region,
-because a read that meets the write such an operation queues waits up to
-``Wp`` = 104 cycles more (design review LT-3). For the engine the service term is its own line operation
-(``Hm`` = 40) and no other maintenance operation can be ahead of it. A clean
-to physical storage, from a cluster or from the engine, adds ``Wp`` to the
-bound of its own requester.
+In the pool build every region of the tests is best-effort and there is no
+back-invalidation, so ``g`` = 15, ``Wch`` = 28 and ``P`` = 7. That gives
+``S`` = 156, ``H`` = 373 and ``Hm`` = 357, and a bound of 3190 cycles for
+AXI ports 0 to 6 and 3254 for port 7, whose fourth slot goes to
+maintenance.
+
+The table leaves out ``Wp``. It holds only while nobody issues clean to
+physical storage to the region, because a read that meets the write such an
+operation queues waits up to ``Wp`` = 104 cycles more (design review LT-3).
+For the engine the service term is its own line operation (``Hm``) and no
+other maintenance operation can be ahead of it. A clean to physical
+storage, from a cluster or from the engine, adds ``Wp`` to the bound of its
+own requester.
 
 ``Hm`` is the longest that one engine line operation holds its line. A
-by-address operation runs the lookup (3), at most one snoop round to the
-present clusters (32), and writes any dirty snoop data into the SLC or the
-write queue (5). An SLC clean reads the SLC line instead of snooping and
-finishes with the line once the copy is in the write queue. We expect that
-to fit in the same 40 cycles, but it has not been measured on its own. Clean to physical storage also finishes with its line
-at the write queue. Its own completion, and so the engine's latency for it,
-further waits for the DRAM write response behind every write queued ahead
-of it on the single write ID. That wait depends on the write queue's
-occupancy and is not part of the 587-cycle figure. One-line commands of
-clean to PoC and of clean and invalidate are measured against 587 by ``make
-test`` (``test_maint_latency``), from the start write to the completion
-interrupt, under cluster traffic. The other operations are not measured
-against it yet.
+by-address operation runs the lookup, at most one snoop round to the
+present clusters, and writes any dirty snoop data into the SLC or the write
+queue. An SLC clean reads the SLC line instead of snooping and finishes
+with the line once the copy is in the write queue. Clean to physical
+storage also finishes with its line at the write queue. Its own completion,
+and so the engine's latency for it, further waits for the DRAM write
+response behind every write queued ahead of it on the single write ID. That
+wait depends on the write queue's occupancy and is not part of the engine's
+figure. One-line commands of clean to PoC and of clean and invalidate are
+measured by ``make test`` (``test_maint_latency``), from the start write to
+the completion interrupt, under cluster traffic. The other operations are
+not measured yet.
+
+Missed target
+-------------
+
+The requirement for a cluster in the first case is at most 384 cycles, and
+that stays the target. The sound bound is 1838 cycles, so the target is
+missed by 1454 cycles. Most of the gap is room in the memory write queue,
+which each of ``H``, ``Hm`` and ``B`` can meet once at 222 cycles, and the
+rest is the contention of 12 urgent entries at every shared resource.
+
+The cuts below could close part of the gap. Each estimate is for the first
+case, taken on its own from the hold paths. None of them is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 16 40
+
+   * - Cut
+     - Saving (cycles)
+     - How
+   * - Room in the write queue and the victim buffer kept for the urgent
+       class
+     - about 990
+     - ``Wq`` and ``Wv`` fall to the grant wait (13). ``H`` becomes 143,
+       ``Hm`` 129 and ``B`` 105.
+   * - Set write-back that does not take read cycles from the lookup
+       (a second array port or banked sets)
+     - about 80
+     - ``Wlkp`` falls from 27 to 14 in ``S``, every ``H``, ``Hm`` and ``B``.
+   * - SLC way pinned while a successor waits
+     - about 33
+     - A successor reads the SLC instead of DRAM, so its settle time loses
+       the 11 cycles by which the DRAM path is longer than the snoop round.
+   * - Round-issue port of its own for back-invalidations
+     - about 12
+     - ``Wrnd`` falls from 25 to 13, which shortens ``B``. ``S`` is set by
+       the DRAM path and does not change.
+   * - Forwarding read data beat by beat
+     - about 12
+     - The response starts with the first DRAM beat, 3 cycles earlier in
+       ``S`` and in each ``H``.
+   * - Releasing the successor at the predecessor's last response beat
+     - 0 to 36
+     - Removes CompAck (12) from the first hold path. It saves only where
+       that path is the longest, which after the first cut it is not.
+
+With all of them the first case still comes to about 710 cycles, so
+meeting 384 also needs fewer urgent contenders per resource or fewer
+shared resources on the path of a read.
 
 Across a table swap
 -------------------
@@ -334,7 +560,7 @@ that becomes eligible one cycle after slot 24 started (cycle 193 of the last
 old frame) finds no more cluster 0 slots in that frame, and its first new
 slot is slot 7 of the next frame, at cycle 256 + 56 = 312. It waits 119
 cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) - 1 = 119 instead of
-63, and the bound for the first case above becomes 439.
+63, and the bound for the first case above becomes 1894.
 
 A requester that owns no slot in the new table has no bound under it. Its
 transactions are admitted only in reclaimed slots.
@@ -352,11 +578,14 @@ Software computes ``BOUND[r]`` from the formula for every requester that
 owns slots.
 
 1. Take ``W(r)`` from the active table.
-2. Over the regions that ``r`` can reach, take the largest count of other
+2. Count ``uE`` and ``uR`` from the host masks of the time-critical
+   regions, and take the waits of the urgent class for a time-critical
+   region and of the best-effort class for the others.
+3. Over the regions that ``r`` can reach, take the largest count of other
    clusters and AXI ports in a host mask as ``P(r)``.
-3. Add ``Hm`` if the engine is in one of those host masks, and ``B`` if one
+4. Add ``Hm`` if the engine is in one of those host masks, and ``B`` if one
    of those regions is shareable.
-4. Add ``Wp`` if any requester that reaches those regions issues clean to
+5. Add ``Wp`` if any requester that reaches those regions issues clean to
    physical storage, or if an AXI port can write one of them partially.
 
 Before setting ``SWAP``, software raises each ``BOUND[r]`` to its value
@@ -373,7 +602,7 @@ An AXI port sends each burst to the tracker as pieces, one per run of beats
 in one line, and every bound above is the bound of one piece. The monitors
 count pieces too, so ``MAX_LATENCY`` and ``OVER_COUNT`` of an AXI port are
 per piece. A burst of ``N`` pieces is bounded by chaining its pieces. The
-next piece is eligible at most 46 cycles (the retire allowance in
+next piece is eligible at most ``R`` cycles (the retire allowance in
 `Measuring at the pins`_) after the last response beat of the one before,
 because that is when the port's reserved entry is free again. With the
 other direction of the port idle, the last response beat of the burst comes
@@ -381,7 +610,7 @@ at most
 
 .. code-block:: text
 
-   T(N) = N * L(r) + (N - 1) * 46
+   T(N) = N * L(r) + (N - 1) * R
 
 cycles after its first piece became eligible. While the port also has
 pieces of the other direction to offer, it alternates, so up to ``N - 1``
@@ -389,10 +618,10 @@ pieces of that direction can come between ours and the bound is
 ``T(2N - 1)``. For a read, the R beats of the last piece follow at one per
 cycle when the master keeps ``io_r_ready_i`` high.
 
-For example, AXI port 0 in a private region has ``L`` = 157. A 256-beat
-INCR read of 16-byte beats is 64 pieces, so its last line reaches the port
-at most 64 x 157 + 63 x 46 = 12,946 cycles after its first piece became
-eligible, and its four R beats follow at one per cycle.
+For example, AXI port 0 in a private region has ``L`` = 2995 and ``R`` =
+2293. A 256-beat INCR read of 16-byte beats is 64 pieces, so its last line
+reaches the port at most 64 x 2995 + 63 x 2293 = 336,139 cycles after its
+first piece became eligible, and its four R beats follow at one per cycle.
 
 Measuring at the pins
 ---------------------
@@ -410,17 +639,25 @@ cycles:
 
 * the last response beat of every earlier transaction of the same
   requester
-* for a cluster, 46 cycles after the last response beat of its second most
-  recent earlier transaction, and for an AXI port, 46 cycles after that of
-  its most recent one, because an entry can stay busy that long after its
-  response (waiting for CompAck, a back-invalidation or a DRAM read whose
-  data a snoop already supplied)
+* for a cluster, ``R`` cycles after the last response beat of its second
+  most recent earlier transaction, and for an AXI port, ``R`` cycles after
+  that of its most recent one, because an entry can stay busy that long
+  after its response
 
 The testbench keeps ``io_r_ready_i`` and ``io_b_ready_i`` high and grants
 the clusters enough response and data credits. A transaction measured this
 way has a latency of at most ``L(r)``, because the start is never before its
-eligibility. The 46-cycle retire allowance is a design figure like the terms
-above.
+eligibility.
+
+The retire allowance ``R`` covers what an entry still owes after its last
+response beat: CompAck, the rest of its hold, the DRAM read whose data a
+snoop already supplied, and its own back-invalidation. The
+back-invalidation first waits for the victim line's chain, whose entry
+ahead can be of either class. So ``R`` is ``H`` of the entry's class, or
+``Wlkp + 3 + H + B`` with the longer ``H`` of the two classes for an entry
+that can start a back-invalidation. Under the reset table that is 2637
+cycles for a cluster and 2293 for an AXI port. It is a design figure like
+the terms above.
 
 Measured results
 ----------------
@@ -428,7 +665,10 @@ Measured results
 Every figure below was measured by ``make test`` with the seed of the test's
 list line, at the pins as described above. Random traffic seldom lines up
 the worst case, so these maxima show that the bounds hold in the runs and
-catch large regressions. They do not replace the derivation.
+catch large regressions. They do not replace the derivation. The maxima
+and the bounds in this table were taken before the urgent class and the
+waits were counted, with the earlier terms (``S`` = 51, ``H`` = 63,
+``Hm`` = 40, ``B`` = 37), and have not been measured again since.
 
 .. list-table::
    :header-rows: 1
@@ -482,10 +722,10 @@ cycles, or 127 for port 7, whose fourth slot goes to maintenance in the pool
 reset table. The second seed of ``test_pool_random`` is a listed known
 issue, because its ``TermS`` check fails.
 
-The term checks give the largest terms seen. In ``test_latency_worst_case``
-(snoops answered in the contract's last cycle, DRAM reads at exactly 40
-cycles, CompAck at exactly 8) a ReadUnique reaches ``S`` = 49 and ``H`` =
-61, against 51 and 63. In ``test_pool_random_seed2``, where the AXI ports
-saturate, an AXI read of the pool build reaches ``S`` = 53, over its
-figure of 51. That run waits for shared resources as in the open rows
-above, and the test fails on the ``TermS`` assertion.
+With the earlier terms the term checks gave these largest terms. In
+``test_latency_worst_case`` (snoops answered in the contract's last cycle,
+DRAM reads at exactly 40 cycles, CompAck at exactly 8) a ReadUnique reached
+``S`` = 49 and ``H`` = 61, against 51 and 63. In
+``test_pool_random_seed2``, where the AXI ports saturate, an AXI read of
+the pool build reached ``S`` = 53, over the earlier figure of 51, because
+it waited for shared resources after release.
