@@ -1,13 +1,20 @@
 """Latency of every requester at the pins of the hn build, against its bound."""
 
+import random
 from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from model.encodings import FIRST_IO_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, NUM_REQUESTERS, line_of
+from model.axi_burst import Burst
+from model.encodings import FIRST_IO_REQUESTER, MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, NUM_REQUESTERS, \
+    line_of
+from model.maint_model import MaintOp
 
 from .bounds import PORT_DECODE, RETIRE_ALLOWANCE, line_bound, register_bound, reset_table
+from .burst_traffic import BurstTraffic
+from .env import SEED_STRIDE
+from .maint import DONE, Maintenance, by_address
 from .registers import BOUND, MAX_LATENCY, OVER_COUNT
 
 # Measured latency (interface specification): a request on the pins in cycle
@@ -28,17 +35,31 @@ AXI_PIN_DELAY = {"read": 6, "write": 2}
 # Unseen delay from a request credit pulse to the next request's eligibility
 ADMISSION_SLACK = 2
 
+# Saturating AXI load: 16 bursts in flight on every port, of one to five
+# lines, no longer, so that a port still turns over its bursts
+SATURATING_BURSTS = 16
+SATURATING_KINDS = [("incr", 70), ("wrap", 20), ("fixed", 10)]
+
 
 @dataclass
 class Access:
-    """One AXI transaction seen at the pins."""
+    """One line piece of an AXI burst seen at the pins. seen_end is False
+    for a write piece answered by a later piece's B, whose own end the pins
+    do not show."""
     kind: str
     ident: int
     line: int
     sequence: int
     address_cycle: int
+    beats: int = 4
+    first: bool = True
     complete_cycle: int = None
     end_cycle: int = None
+    seen_end: bool = True
+    beats_seen: int = 0
+
+    def pin_delay(self):
+        return 2 + self.beats if self.kind == "read" else AXI_PIN_DELAY["write"]
 
 
 @dataclass
@@ -58,10 +79,12 @@ class Measured:
 
 class AxiPins:
     """AW, W, B, AR and R handshakes of one hn AXI port, sampled at the
-    falling edge in the cycle numbering of the cluster agents."""
+    falling edge in the cycle numbering of the cluster agents. Every burst
+    is cut into its line pieces."""
 
-    NAMES = ("awvalid", "awready", "awid", "awaddr", "wvalid", "wready", "wlast", "bvalid", "bready", "bid",
-             "arvalid", "arready", "arid", "araddr", "rvalid", "rready", "rlast", "rid")
+    NAMES = ("awvalid", "awready", "awid", "awaddr", "awlen", "awsize", "awburst", "wvalid", "wready", "bvalid",
+             "bready", "bid", "arvalid", "arready", "arid", "araddr", "arlen", "arsize", "arburst", "rvalid",
+             "rready", "rid")
 
     def __init__(self, env, port):
         self.env = env
@@ -72,41 +95,80 @@ class AxiPins:
 
     def reset_state(self):
         self.waiting_data = []
-        self.early_data = []
+        self.beat_cycles = []
         self.open = {"read": {}, "write": {}}
 
     def value(self, name):
         return int(self.handles[name].value)
 
+    def burst(self, kind, cycle, sequence):
+        value = self.value
+        prefix = "aw" if kind == "write" else "ar"
+        burst = Burst(value(prefix + "addr"), value(prefix + "len") + 1, value(prefix + "size"),
+                      value(prefix + "burst"))
+        ident = value(prefix + "id")
+        pieces = [Access(kind, ident, line, sequence, cycle, count, index == 0)
+                  for index, (line, _, count) in enumerate(burst.pieces())]
+        self.accesses.extend(pieces)
+        self.open[kind].setdefault(ident, []).append(pieces)
+        return pieces
+
     def sample(self, cycle, sequence):
         value = self.value
         if value("awvalid") and value("awready"):
-            access = Access("write", value("awid"), line_of(value("awaddr")), sequence, cycle)
-            self.accesses.append(access)
-            self.open["write"].setdefault(access.ident, []).append(access)
-            if self.early_data:
-                access.complete_cycle = max(cycle, self.early_data.pop(0))
-            else:
-                self.waiting_data.append(access)
-        if value("wvalid") and value("wready") and value("wlast"):
-            if self.waiting_data:
-                self.waiting_data.pop(0).complete_cycle = cycle
-            else:
-                self.early_data.append(cycle)
+            self.waiting_data.append([cycle, self.burst("write", cycle, sequence), 0])
+        if value("wvalid") and value("wready"):
+            self.beat_cycles.append(cycle)
+        self.match_data()
         if value("arvalid") and value("arready"):
-            access = Access("read", value("arid"), line_of(value("araddr")), sequence, cycle, cycle)
-            self.accesses.append(access)
-            self.open["read"].setdefault(access.ident, []).append(access)
+            for piece in self.burst("read", cycle, sequence):
+                piece.complete_cycle = cycle
         if value("bvalid") and value("bready"):
-            self.finish("write", value("bid"), cycle)
-        if value("rvalid") and value("rready") and value("rlast"):
-            self.finish("read", value("rid"), cycle)
+            pieces = self.finish("write", value("bid"))
+            for piece in pieces:
+                piece.end_cycle = cycle
+                piece.seen_end = piece is pieces[-1]
+        if value("rvalid") and value("rready"):
+            self.read_beat(value("rid"), cycle)
 
-    def finish(self, kind, ident, cycle):
+    def match_data(self):
+        """W beats go to the oldest write burst in order, and may come before
+        its AW. A piece is complete with its last beat, not before its AW."""
+        while self.waiting_data and self.beat_cycles:
+            entry = self.waiting_data[0]
+            address_cycle, pieces, taken = entry
+            taken += 1
+            beat_cycle = self.beat_cycles.pop(0)
+            counted = 0
+            for piece in pieces:
+                counted += piece.beats
+                if counted == taken:
+                    piece.complete_cycle = max(address_cycle, beat_cycle)
+                if counted >= taken:
+                    break
+            entry[2] = taken
+            if taken == sum(piece.beats for piece in pieces):
+                self.waiting_data.pop(0)
+
+    def finish(self, kind, ident):
         queue = self.open[kind].get(ident)
         if not queue:
             self.env.fail(f"io{self.port}: {kind} response with ID {ident} and nothing outstanding on it")
-        queue.pop(0).end_cycle = cycle
+        return queue.pop(0)
+
+    def read_beat(self, ident, cycle):
+        queue = self.open["read"].get(ident)
+        if not queue:
+            self.env.fail(f"io{self.port}: R beat with ID {ident} and nothing outstanding on it")
+        pieces = queue[0]
+        for piece in pieces:
+            if piece.end_cycle is None:
+                piece.beats_seen += 1
+                if piece.beats_seen == piece.beats:
+                    piece.end_cycle = cycle
+                break
+        if pieces[-1].end_cycle is not None:
+            queue.pop(0)
 
 
 class ClusterPins:
@@ -147,6 +209,7 @@ class LatencyChecker:
         self.ports = [AxiPins(env, port) for port in range(NUM_IO_PORTS)]
         self.clusters = [ClusterPins(env, cluster) for cluster in range(NUM_CLUSTERS)]
         env.request_listeners.append(self.request_sent)
+        self.engine = []
         self.sequence = 0
         self.since = 0
         self.running = True
@@ -219,8 +282,10 @@ class LatencyChecker:
 
     def axi_rows(self, since):
         """Start at the latest of complete plus the port's decode, and 46
-        cycles after the last response of every earlier transaction of the
-        port (earlier in address order or complete earlier)."""
+        cycles after the last response of every earlier piece of the port
+        (earlier in address order or complete earlier). A write piece whose
+        end the pins do not show gets only the upper limit, from its own last
+        W beat to the B of its burst."""
         rows = []
         for port in self.ports:
             requester = FIRST_IO_REQUESTER + port.port
@@ -234,15 +299,23 @@ class LatencyChecker:
                 latest_end = access.end_cycle if latest_end is None else max(latest_end, access.end_cycle)
                 if access.end_cycle < since:
                     continue
-                upper = access.end_cycle - AXI_PIN_DELAY[access.kind] - (access.complete_cycle + AXI_ELIGIBLE[access.kind])
-                latency = access.end_cycle - start if start <= access.end_cycle else None
+                upper = access.end_cycle - access.pin_delay() - (access.complete_cycle + AXI_ELIGIBLE[access.kind])
+                latency = access.end_cycle - start if access.seen_end and start <= access.end_cycle else None
                 rows.append(Measured(requester, f"{access.kind} ID {access.ident} of {access.line:#x}", access.line,
                                      latency, upper, self.bound_of(requester, access.line), access.end_cycle))
         return rows
 
     def rows(self, since=None):
         since = self.since if since is None else since
-        return self.cluster_rows(since) + self.axi_rows(since)
+        engine = [row for row in self.engine if row.end_cycle >= since]
+        return self.cluster_rows(since) + self.axi_rows(since) + engine
+
+    def engine_command(self, what, line, cycles, end_cycle):
+        """A one-line engine command from its start write to the rise of
+        irq_o. It holds the whole line operation, so its length is the upper
+        limit and, taken as the latency, errs on the safe side."""
+        self.engine.append(Measured(MAINT_REQUESTER, what, line, cycles, cycles,
+                                    self.bound_of(MAINT_REQUESTER, line), end_cycle))
 
     def check(self, minimum=1, requesters=range(NUM_CLUSTERS + NUM_IO_PORTS)):
         """Fail on any transaction over its bound, or on one of requesters
@@ -282,7 +355,7 @@ class LatencyChecker:
         MAX_LATENCY, or from reset."""
         regs = self.env.regs
         rows = self.rows()
-        for requester in range(NUM_CLUSTERS + NUM_IO_PORTS):
+        for requester in range(NUM_REQUESTERS):
             mine = [row for row in rows if row.requester == requester]
             if not mine:
                 continue
@@ -300,3 +373,41 @@ class LatencyChecker:
             if over:
                 self.env.fail(f"OVER_COUNT[{requester}] is {over} below a bound of "
                               f"{await regs.read(BOUND + 0x10 * requester)}")
+
+
+class EngineLoad:
+    """One-line engine commands on a set of lines, back to back with random
+    gaps, each recorded in the checker."""
+
+    def __init__(self, env, checker, lines, seed, ops=(MaintOp.CLEAN_POC, MaintOp.CLEAN_INVALID), gap=(0, 200)):
+        self.env = env
+        self.checker = checker
+        self.lines = list(lines)
+        self.rng = random.Random(seed + SEED_STRIDE * env.seed_offset)
+        self.ops = ops
+        self.gap = gap
+        self.maint = Maintenance(env)
+        self.done = 0
+
+    async def run(self, until):
+        env, maint = self.env, self.maint
+        await maint.enable_done_irq()
+        while env.cycle < until:
+            line = self.rng.choice(self.lines)
+            op = self.rng.choice(self.ops)
+            await maint.start(by_address(op, line, line))
+            cycles = await maint.wait_done(limit=20_000)
+            status = await maint.status()
+            if status != DONE:
+                env.fail(f"engine {op.name} of {line:#x} ended with status {status:#x}")
+            self.checker.engine_command(f"{op.name} of {line:#x}", line, cycles, maint.watch.cycle)
+            self.done += 1
+            await env.cycles(self.rng.randint(*self.gap))
+
+
+def saturate(env, drivers, lines, seed, until, cluster_lines=(), kinds=SATURATING_KINDS):
+    """Every AXI port keeps 16 bursts in flight, one after another with no
+    gap, over its own lines. Returns the traffic and its tasks."""
+    traffic = [BurstTraffic(env, drivers[port], [(lines[port], 1)], seed + port, workers=SATURATING_BURSTS,
+                            kinds=kinds, cluster_lines=cluster_lines) for port in range(len(drivers))]
+    return traffic, [cocotb.start_soon(agent.run(until)) for agent in traffic]
