@@ -57,13 +57,13 @@ Terms
      - Service, from release to the cycle the last response beat leaves
        the home. The snoop round, the DRAM read and the SLC read run side by
        side, so only the longest counts.
-     - ``t + 2 + Wch`` (see `Hold paths`_). 116 for an urgent cluster read.
+     - ``t + 2 + Wch`` (see `Hold paths`_). 120 for an urgent cluster read.
    * - ``H``
      - Time one cluster or IO predecessor holds the line, from its release
        to the release of the next transaction on the line. It ends when the
        last response beat has left, CompAck is in, and every SLC write,
        write-queue write and SLC way drop owed for the line is done.
-     - Longest of the four hold paths. 339 for an urgent entry.
+     - Longest of the four hold paths. 343 for an urgent entry.
    * - ``P(r)``
      - Number of other clusters and AXI ports that can reach the line,
        counted from the host mask of its region.
@@ -72,8 +72,8 @@ Terms
      - One maintenance line operation ahead, when the engine is in the host
        mask. Lookup and snoop round or SLC read, then the dirty line is
        written into the SLC or the write queue.
-     - Longest of the last three hold paths. 325 for an urgent entry, or 0
-       if the engine cannot reach the region.
+     - Longest of ``S`` and the last three hold paths. 329 for an urgent
+       entry, or 0 if the engine cannot reach the region.
    * - ``B``
      - One back-invalidation ahead, from its release to the release of the
        transaction behind it. A snoop round to the present clusters, an SLC
@@ -139,7 +139,7 @@ waits ``W...`` are those of the entry's class from the next section.
             max(t, Wlkp + 3 + Wv) + Wslc + 5, victim read, then SLC write
             t + Wq + 5,                       write into the write queue
             t + Wlkp + 4)                     drop of an unused SLC way
-   Hm = the last three paths of H, with t of a transaction without write data
+   Hm = max(S, the last three paths of H), with t and S without write data
    B  = Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5
 
 The victim read starts right after the lookup, next to the snoop round and
@@ -241,9 +241,9 @@ urgent grants before each of those and before its own, so
      - ``g``
      - 13
    * - DRAM read address ``War``
-     - ``2 * n``
+     - ``2 * (n + b(n))``
      - ``2 * g``
-     - 22
+     - 26
    * - Room in the write queue for a write ``Wq`` or a victim read ``Wv``
      - ``Q(2 * (n + b(n) + 1))``
      - ``Q(2 * (g + 1))``
@@ -268,8 +268,8 @@ more, its AW and four W beats. So ``Q(k) = 87 + 5 * (k - 1)``. Every write
 ahead of ours takes a line of room, and with the turns above a victim can
 take one between each two of them, hence the factor 2.
 
-The DRAM read address wait assumes that the memory port gives best-effort
-reads the same turn after 8 urgent ones.
+The DRAM read address wait takes two cycles per grant and assumes that the
+memory port gives best-effort reads the same turn after 8 urgent ones.
 
 Best-effort requesters
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -354,7 +354,7 @@ case, so the bound is not yet proven for the traffic that causes it.
      - ``S`` (``War``)
      - The memory port issues one AR at a time, urgent first and
        round-robin, so an urgent read waits for at most two cycles per
-       other urgent read. 22 cycles.
+       grant ahead of it, counted as at the tracker's arbiters. 26 cycles.
    * - Return path from the write queue
      - ``S`` (DRAM read)
      - A read served from the queue holds DRAM read data for 4 cycles. DRAM
@@ -429,43 +429,43 @@ reset contracts (snoop 24, CompAck 8).
    * - Cluster, time-critical region
      - 63
      - 3
-     - 3 x 339
-     - 325
+     - 3 x 343
+     - 329
      - 314
-     - 116
-     - 1838
+     - 120
+     - 1858
    * - AXI port 0 to 2, best-effort shareable region
      - 63
      - 3
      - 4 x 2293
      - 2149
      - 314
-     - 780
-     - 12481
+     - 784
+     - 12485
    * - AXI port 3, same region
      - 127
      - 3
      - 4 x 2293
      - 2149
      - 314
-     - 780
-     - 12545
+     - 784
+     - 12549
    * - AXI port 0 to 2, private region
      - 63
      - 3
      - 0
      - 2149
      - 0
-     - 780
-     - 2995
+     - 784
+     - 2999
    * - Maintenance engine, time-critical region
      - 255
      - 3
-     - 4 x 339
+     - 4 x 343
      - 0
      - 314
-     - 325
-     - 2253
+     - 329
+     - 2273
 
 In the pool build every region of the tests is best-effort and there is no
 back-invalidation, so ``g`` = 15, ``Wch`` = 28 and ``P`` = 7. That gives
@@ -499,8 +499,8 @@ Missed target
 -------------
 
 The requirement for a cluster in the first case is at most 384 cycles, and
-that stays the target. The sound bound is 1838 cycles, so the target is
-missed by 1454 cycles. Most of the gap is room in the memory write queue,
+that stays the target. The sound bound is 1858 cycles, so the target is
+missed by 1474 cycles. Most of the gap is room in the memory write queue,
 which each of ``H``, ``Hm`` and ``B`` can meet once at 222 cycles, and the
 rest is the contention of 12 urgent entries at every shared resource.
 
@@ -516,20 +516,21 @@ case, taken on its own from the hold paths. None of them is built.
      - How
    * - Room in the write queue and the victim buffer kept for the urgent
        class
-     - about 990
-     - ``Wq`` and ``Wv`` fall to the grant wait (13). ``H`` becomes 143,
-       ``Hm`` 129 and ``B`` 105.
+     - about 940
+     - ``Wq`` and ``Wv`` fall to the grant wait (13). ``H`` becomes 165,
+       ``Hm`` 133 and ``B`` 105.
    * - Set write-back that does not take read cycles from the lookup
        (a second array port or banked sets)
-     - about 80
-     - ``Wlkp`` falls from 27 to 14 in ``S``, every ``H``, ``Hm`` and ``B``.
+     - about 130
+     - ``Wlkp`` falls from 27 to 14 in ``S``, ``Hm``, ``B`` and every
+       ``H``, where the drop path has two lookups.
    * - SLC way pinned while a successor waits
-     - about 33
+     - about 45
      - A successor reads the SLC instead of DRAM, so its settle time loses
-       the 11 cycles by which the DRAM path is longer than the snoop round.
+       the 15 cycles by which the DRAM path is longer than the snoop round.
    * - Round-issue port of its own for back-invalidations
-     - about 12
-     - ``Wrnd`` falls from 25 to 13, which shortens ``B``. ``S`` is set by
+     - about 13
+     - ``Wrnd`` falls from 25 to 12, which shortens ``B``. ``S`` is set by
        the DRAM path and does not change.
    * - Forwarding read data beat by beat
      - about 12
@@ -540,7 +541,7 @@ case, taken on its own from the hold paths. None of them is built.
      - Removes CompAck (12) from the first hold path. It saves only where
        that path is the longest, which after the first cut it is not.
 
-With all of them the first case still comes to about 710 cycles, so
+With all of them the first case still comes to about 720 cycles, so
 meeting 384 also needs fewer urgent contenders per resource or fewer
 shared resources on the path of a read.
 
@@ -560,7 +561,7 @@ that becomes eligible one cycle after slot 24 started (cycle 193 of the last
 old frame) finds no more cluster 0 slots in that frame, and its first new
 slot is slot 7 of the next frame, at cycle 256 + 56 = 312. It waits 119
 cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) - 1 = 119 instead of
-63, and the bound for the first case above becomes 1894.
+63, and the bound for the first case above becomes 1914.
 
 A requester that owns no slot in the new table has no bound under it. Its
 transactions are admitted only in reclaimed slots.
@@ -618,9 +619,9 @@ pieces of that direction can come between ours and the bound is
 ``T(2N - 1)``. For a read, the R beats of the last piece follow at one per
 cycle when the master keeps ``io_r_ready_i`` high.
 
-For example, AXI port 0 in a private region has ``L`` = 2995 and ``R`` =
+For example, AXI port 0 in a private region has ``L`` = 2999 and ``R`` =
 2293. A 256-beat INCR read of 16-byte beats is 64 pieces, so its last line
-reaches the port at most 64 x 2995 + 63 x 2293 = 336,139 cycles after its
+reaches the port at most 64 x 2999 + 63 x 2293 = 336,395 cycles after its
 first piece became eligible, and its four R beats follow at one per cycle.
 
 Measuring at the pins
