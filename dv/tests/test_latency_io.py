@@ -4,14 +4,16 @@ import random
 
 import cocotb
 
-from lib.latency import LatencyChecker
+from lib.latency import EngineLoad, LatencyChecker
 from lib.registers import ALL_REQUESTERS, RegionSetting
 from lib.steps import SHARED_BASE, SHARED_LIMIT, final_image, shared_line, start
 from lib.traffic import ClusterTraffic, IoTraffic
+from model.encodings import MAINT_REQUESTER
 
 CYCLES = 12_000
 LINES = 24
 SATURATING_WORKERS = 16
+MIN_COMMANDS = 10
 
 
 def regions():
@@ -26,7 +28,9 @@ def regions():
 async def test_latency_io(dut):
     """Every AXI port keeps 16 snoopable reads and writes outstanding, half
     of the writes partial, on lines that the clusters also read, upgrade
-    and write back at a slower rate. Every requester stays within the bound
+    and write back at a slower rate, and the engine cleans them one at a
+    time. The AXI ports are in the host mask of a time-critical region, so
+    they count as urgent contenders. Every requester stays within the bound
     of the lines it used, at the pins and in MAX_LATENCY."""
     env = await start(dut, regions=regions(), seed=56, watchdog=CYCLES + 40_000)
     env.track_model = False
@@ -38,12 +42,14 @@ async def test_latency_io(dut):
     clusters = [ClusterTraffic(env, cluster, lines, 560 + cluster, gap=(10, 60)) for cluster in range(4)]
     ports = [IoTraffic(env, port, lines, 565 + port, workers=SATURATING_WORKERS, snoop=True, partial=True,
                        shared=True) for port in range(4)]
-    tasks = [cocotb.start_soon(agent.run(end)) for agent in clusters + ports]
+    engine = EngineLoad(env, checker, lines, 569)
+    tasks = [cocotb.start_soon(agent.run(end)) for agent in clusters + ports + [engine]]
     for task in tasks:
         await task
     env.log.info(f"cluster requests {[traffic.requests for traffic in clusters]}, "
-                 f"AXI bursts {[traffic.done for traffic in ports]}, DRAM {env.dram.reads_done} reads and "
-                 f"{env.dram.writes_done} writes")
+                 f"AXI bursts {[traffic.done for traffic in ports]}, engine commands {engine.done}, "
+                 f"DRAM {env.dram.reads_done} reads and {env.dram.writes_done} writes")
     checker.check(minimum=50)
+    checker.check(minimum=MIN_COMMANDS, requesters=(MAINT_REQUESTER,))
     await checker.check_monitors()
     await final_image(env, rng=random.Random(env.seed))

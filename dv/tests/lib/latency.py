@@ -405,9 +405,9 @@ class EngineLoad:
             await env.cycles(self.rng.randint(*self.gap))
 
 
-def saturate(env, drivers, lines, seed, until, cluster_lines=(), kinds=SATURATING_KINDS):
-    """Every AXI port keeps 16 bursts in flight, one after another with no
-    gap, over its own lines. Returns the traffic and its tasks."""
-    traffic = [BurstTraffic(env, drivers[port], [(lines[port], 1)], seed + port, workers=SATURATING_BURSTS,
-                            kinds=kinds, cluster_lines=cluster_lines) for port in range(len(drivers))]
+def saturate(env, drivers, lines, seed, until, workers=SATURATING_BURSTS, cluster_lines=(), kinds=SATURATING_KINDS):
+    """Every AXI port keeps workers bursts in flight, one after another with
+    no gap, over its own lines. Returns the traffic and its tasks."""
+    traffic = [BurstTraffic(env, drivers[port], [(lines[port], 1)], seed + port, workers=workers, kinds=kinds,
+                            cluster_lines=cluster_lines) for port in range(len(drivers))]
     return traffic, [cocotb.start_soon(agent.run(until)) for agent in traffic]
