@@ -57,13 +57,14 @@ Terms
      - Service, from release to the cycle the last response beat leaves
        the home. The snoop round, the DRAM read and the SLC read run side by
        side, so only the longest counts.
-     - ``t + 2 + Wch`` (see `Hold paths`_). 120 for an urgent cluster read.
+     - ``t + 2 + Wch`` (see `Hold paths`_). 122 for an urgent cluster read,
+       136 with write data.
    * - ``H``
      - Time one cluster or IO predecessor holds the line, from its release
        to the release of the next transaction on the line. It ends when the
        last response beat has left, CompAck is in, and every SLC write,
        write-queue write and SLC way drop owed for the line is done.
-     - Longest of the four hold paths. 343 for an urgent entry.
+     - Longest of the four hold paths. 365 for an urgent entry.
    * - ``P(r)``
      - Number of other clusters and AXI ports that can reach the line,
        counted from the host mask of its region.
@@ -72,14 +73,14 @@ Terms
      - One maintenance line operation ahead, when the engine is in the host
        mask. Lookup and snoop round or SLC read, then the dirty line is
        written into the SLC or the write queue.
-     - Longest of ``S`` and the last three hold paths. 329 for an urgent
+     - Longest of ``S`` and the last three hold paths. 351 for an urgent
        entry, or 0 if the engine cannot reach the region.
    * - ``B``
      - One back-invalidation ahead, from its release to the release of the
        transaction behind it. A snoop round to the present clusters, an SLC
        lookup of the victim line, then the dirty data goes into the SLC or
        the write queue. It is urgent in every entry.
-     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5``. 314, or 0 in a
+     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5``. 334, or 0 in a
        private region.
 
 The components without any wait are the following.
@@ -158,25 +159,33 @@ write queue) is urgent in every entry, because a time-critical transaction
 can wait behind the back-invalidation on the victim line (design review
 RV2-9).
 
-Five resources of the tracker share one kind of arbiter: the port buffer
-read, the lookup pipeline, the snoop round issue, the SLC data port and the
-port into the memory write queue. It grants urgent requests first, with one
-round-robin pointer for both classes. While an urgent request waits, every
-other urgent requester is therefore granted at most once ahead of it. After
-8 urgent grants in a row with a best-effort request waiting, the next grant
-goes to the best-effort class, so best-effort work cannot starve. A
-stalled grant keeps its turn, except that a victim read is not offered to
-the SLC data port while the SLC victim buffer is full. It would otherwise
-hold every other SLC access behind the write queue.
+Four resources of the tracker share one kind of arbiter: the port buffer
+read, the lookup pipeline, the snoop round issue and the SLC data port. It
+grants urgent requests first, round-robin among themselves, so while an
+urgent request waits, every other urgent requester is granted at most once
+ahead of it. After 8 urgent grants in a row with a best-effort request
+waiting, the next grant goes to the best-effort class, so best-effort work
+cannot starve. Each class keeps a round-robin pointer of its own. A
+best-effort turn that moved a shared pointer could let an urgent requester
+in twice ahead of a waiting one. A stalled grant keeps its turn.
 
-The memory write queue takes lines from the tracker and from the victim
-buffer. When both wait, they take turns for the room that frees, because a
-steady stream of tracker writes could otherwise starve the victim buffer
-and every fill behind it. The queue itself stays in order on one write ID,
-with no priority, so DRAM sees the writes of a line in age order (design
-review RV2-10). The memory port issues DRAM read addresses urgent first and
-round-robin.
+At the SLC data port every victim read is urgent, whatever the class of its
+entry. A time-critical read of the victim line waits until the victim is in
+the victim buffer, so a best-effort victim read would put best-effort time
+into an urgent wait. A victim read is also not offered while the victim
+buffer is full, because a refused victim read would hold every other SLC
+access behind the write queue.
 
+The port into the memory write queue has no classes and stays plain
+round-robin. The queue keeps its lines in order on one write ID, so DRAM
+sees the writes of a line in age order (design review RV2-10), and a
+priority at its input would only let urgent writes wait behind an older
+best-effort line at the head. The queue takes lines from this port and
+from the victim buffer. When both wait, they take turns for the room that
+frees, because a steady stream of tracker writes could otherwise starve the
+victim buffer and every fill behind it.
+
+The memory port issues DRAM read addresses urgent first and round-robin.
 The response and data channels of a requester stay round-robin over the
 entries of that requester, and a line that has started finishes its four
 beats. Serving the reserved entries first would cut an owned-slot
@@ -195,9 +204,11 @@ regions. ``uE`` counts the urgent entries: the reserved entries of every
 requester in a time-critical host mask, the pool entries when any region is
 time critical (a reclaimed slot can put a time-critical transaction there),
 and in the hn build every entry that can hold a cluster read, because any
-of those can start a back-invalidation. ``uR`` counts the urgent snoop
+of those can start a back-invalidation. The hn build counts these 11
+entries whatever the region table holds. ``uR`` counts the urgent snoop
 rounds: the own rounds of the entries of the first two kinds, and one
-back-invalidation round for every entry that can hold a cluster read.
+back-invalidation round for every entry that can hold a cluster read. At the
+SLC data port every entry can make an urgent victim read, so all 16 count.
 
 For example, with one time-critical region whose host mask holds the four
 clusters and the engine, the hn build has ``uE`` = 12 (entries 0 to 7, 12
@@ -208,13 +219,13 @@ Waits of each class
 ~~~~~~~~~~~~~~~~~~~
 
 An urgent request waits for one grant of every other urgent requester,
-``n = uE - 1`` at the entry arbiters and ``nR = uR - 1`` at the round
-issue, plus the best-effort turns that fall into that time,
-``b(n) = 1 + floor(n / 8)``. A best-effort request waits for one grant of
-each other entry (``m`` = 15) and, when any region is time critical, for 8
-urgent grants before each of those and before its own, so
-``g = 9 * (m + 1) - 1`` = 143 grants. Without a time-critical region
-``g = m``.
+``n = uE - 1`` at the entry arbiters, ``nR = uR - 1`` at the round issue
+and 15 at the SLC data port, plus the best-effort turns that fall into that
+time, ``b(n) = 1 + floor(n / 8)``. A best-effort request waits for one grant
+of each other entry (``m`` = 15) and for 8 urgent grants before each of
+those and before its own, so ``g = 9 * (m + 1) - 1`` = 143 grants. Where no
+entry can make urgent requests, which is every arbiter but the SLC data
+port in the pool build without a time-critical region, ``g = m``.
 
 .. list-table::
    :header-rows: 1
@@ -237,17 +248,21 @@ urgent grants before each of those and before its own, so
      - ``g``
      - 25
    * - SLC data port ``Wslc``
-     - ``n + b(n)``
+     - ``15 + b(15)``
      - ``g``
-     - 13
+     - 17
    * - DRAM read address ``War``
-     - ``2 * (n + b(n))``
-     - ``2 * g``
-     - 26
-   * - Room in the write queue for a write ``Wq`` or a victim read ``Wv``
-     - ``Q(2 * (n + b(n) + 1))``
-     - ``Q(2 * (g + 1))``
-     - 222
+     - ``2 * (n + b(n) + 1)``
+     - ``2 * (g + 1)``
+     - 28
+   * - Room in the write queue for a tracker write ``Wq``
+     - ``Q(32)``
+     - ``Q(32)``
+     - 242
+   * - Room in the victim buffer for a victim read ``Wv``
+     - ``Q(2 * (Wslc + 1))``
+     - same as urgent
+     - 262
    * - Response and data channel ``Wch``
      - ``4 * (E - 1)``
      - ``4 * (E - 1)``
@@ -256,31 +271,38 @@ urgent grants before each of those and before its own, so
 A lookup costs two cycles, because the filter and tag arrays are single-port
 SRAMs. Every lookup writes its set back through a four-deep buffer that
 drains only in cycles without a read, so back-to-back lookups enter one
-every second cycle. ``E`` is the number of entries a requester can hold: 5
-for a cluster, 4 for an AXI port of the hn build, 8 for an AXI port of the
+every second cycle. A DRAM read address costs two cycles a grant, and one
+more grant covers a best-effort address already offered, which AXI does not
+allow to be taken back. ``E`` is the number of entries a requester can hold:
+5 for a cluster, 4 for an AXI port of the hn build, 8 for an AXI port of the
 pool build and 4 or 8 for the engine.
 
 ``Q(k)`` is the time until ``k`` lines have left the memory write queue. A
 line leaves at its DRAM write response. The oldest line can wait for a DRAM
 read of the same line (46 cycles) and then for its response (40 after its
 AW), so the first line leaves within 87 cycles and every later one within 5
-more, its AW and four W beats. So ``Q(k) = 87 + 5 * (k - 1)``. Every write
-ahead of ours takes a line of room, and with the turns above a victim can
-take one between each two of them, hence the factor 2.
+more, its AW and four W beats. So ``Q(k) = 87 + 5 * (k - 1)``. A tracker
+write waits behind at most one write of each other entry, 16 lines with its
+own, and with the turns the victim buffer can put a line between each two
+of them. A victim read waits behind the victim reads granted ahead of it
+at the SLC data port, each of which needs a line of room, again with a
+tracker write between each two.
 
-The DRAM read address wait takes two cycles per grant and assumes that the
-memory port gives best-effort reads the same turn after 8 urgent ones.
+The DRAM read address wait assumes that the memory port gives best-effort
+reads the same turn after 8 urgent ones.
 
 Best-effort requesters
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A best-effort requester gets its bound from the turn after 8 urgent grants.
-A bound from the load that the urgent class can offer (admissions come at
-most one per 8-cycle slot) does not hold at the lookup: one urgent transaction can make up to four lookups
-(its access, a back-invalidation's SLC lookup, a drop and a retried
-access), and at two cycles each the urgent class alone can fill the
-pipeline. The fixed turn costs an urgent request ``b(n)`` grants, 2 in the
-example above, and gives every best-effort request a bound.
+A best-effort requester gets its bound from the turn after 8 urgent grants,
+and every urgent wait above counts the turns that can fall into it
+(``b(n)``, 2 at the entry arbiters in the example). A bound from the load
+that the urgent class can offer (admissions come at most one per 8-cycle
+slot) does not hold at the lookup. One urgent transaction can make up to
+four lookups (its access, a back-invalidation's SLC lookup, a drop and a
+retried access), and at two cycles each the urgent class alone can fill the
+pipeline. Counting every entry as urgent instead would add 4 grants to every
+urgent access in the example, against the 2 that the turns cost.
 
 Waits after admission
 ---------------------
@@ -317,17 +339,17 @@ case, so the bound is not yet proven for the traffic that causes it.
        back-invalidation rounds. 25 cycles.
    * - SLC bank
      - ``S`` (SLC read), ``H`` (SLC write) (``Wslc``)
-     - One access per cycle with the class arbiter. A victim read is not
-       offered while the victim buffer is full, so it never holds another
-       access. 13 cycles.
+     - One access per cycle with the class arbiter, every victim read
+       urgent. A victim read is not offered while the victim buffer is
+       full, so it never holds another access. 17 cycles.
    * - Room for an SLC victim
      - ``H``, ``Hm`` (``Wv``)
      - A victim read waits until the victim buffer has room, which comes
-       when its oldest line enters the write queue. 222 cycles.
+       when its oldest line enters the write queue. 262 cycles.
    * - Room in the write queue
      - ``H``, ``Hm``, ``B`` (``Wq``)
-     - A tracker write waits for its grant and for a free line in the
-       queue, taking turns with the victim buffer. 222 cycles.
+     - A tracker write waits for its round-robin grant and for a free line
+       in the queue, taking turns with the victim buffer. 242 cycles.
    * - Victim in the SLC victim buffer
      - ``S`` (DRAM read)
      - A read of a line that is on its way from the SLC to the write queue
@@ -354,7 +376,8 @@ case, so the bound is not yet proven for the traffic that causes it.
      - ``S`` (``War``)
      - The memory port issues one AR at a time, urgent first and
        round-robin, so an urgent read waits for at most two cycles per
-       grant ahead of it, counted as at the tracker's arbiters. 26 cycles.
+       grant ahead of it, counted as at the tracker's arbiters, and for a
+       best-effort address already offered. 28 cycles.
    * - Return path from the write queue
      - ``S`` (DRAM read)
      - A read served from the queue holds DRAM read data for 4 cycles. DRAM
@@ -407,12 +430,14 @@ The reset table gives cluster ``c`` slots 2c, 2c+8, 2c+16 and 2c+24. AXI
 ports 0 to 2 get four evenly spaced slots, but AXI port 3 loses slot 31 to
 the maintenance engine, so its longest gap is 16 slots. The engine owns only
 slot 31. For the hn build we take a time-critical shareable region of the
-four clusters and the engine, a best-effort shareable region of the four
-clusters, the AXI ports and the engine, and a private region of each AXI
-port and the engine. That gives ``uE`` = 12 and ``uR`` = 23. A cluster in
-the first region and the engine are urgent there, and the AXI ports are
-best-effort everywhere. The figures are those of the hold paths with the
-reset contracts (snoop 24, CompAck 8).
+four clusters and the engine, a best-effort shareable region for each AXI
+port that holds the four clusters, that port and the engine, and a private
+region of each AXI port and the engine. That gives ``uE`` = 12 and ``uR`` =
+23. A cluster in the first region and the engine are urgent there, and the
+AXI ports are best-effort everywhere. The figures are those of the hold
+paths with the reset contracts (snoop 24, CompAck 8). ``S`` is the one with
+write data, because ``BOUND[r]`` must hold for every transaction of the
+requester. A cluster read alone (``S`` = 122) comes to 14 cycles less.
 
 .. list-table::
    :header-rows: 1
@@ -429,49 +454,54 @@ reset contracts (snoop 24, CompAck 8).
    * - Cluster, time-critical region
      - 63
      - 3
-     - 3 x 343
-     - 329
-     - 314
-     - 120
-     - 1858
+     - 3 x 365
+     - 351
+     - 334
+     - 136
+     - 1982
    * - AXI port 0 to 2, best-effort shareable region
      - 63
      - 3
-     - 4 x 2293
-     - 2149
-     - 314
-     - 784
-     - 12485
+     - 4 x 1059
+     - 915
+     - 334
+     - 782
+     - 6333
    * - AXI port 3, same region
      - 127
      - 3
-     - 4 x 2293
-     - 2149
-     - 314
-     - 784
-     - 12549
+     - 4 x 1059
+     - 915
+     - 334
+     - 782
+     - 6397
    * - AXI port 0 to 2, private region
      - 63
      - 3
      - 0
-     - 2149
+     - 915
      - 0
-     - 784
-     - 2999
+     - 782
+     - 1763
    * - Maintenance engine, time-critical region
      - 255
      - 3
-     - 4 x 343
+     - 4 x 365
      - 0
-     - 314
-     - 329
-     - 2273
+     - 334
+     - 351
+     - 2403
 
-In the pool build every region of the tests is best-effort and there is no
-back-invalidation, so ``g`` = 15, ``Wch`` = 28 and ``P`` = 7. That gives
-``S`` = 156, ``H`` = 373 and ``Hm`` = 357, and a bound of 3190 cycles for
-AXI ports 0 to 6 and 3254 for port 7, whose fourth slot goes to
-maintenance.
+The best-effort predecessors of an AXI port are the clusters, so their
+``H`` is taken with a cluster's response channel (``E`` = 5), while the
+port's own ``S`` uses ``E`` = 4.
+
+In the pool build without a time-critical region there is no
+back-invalidation, ``g`` = 15 at every arbiter but the SLC data port (143
+there, because of the urgent victim reads), ``Wch`` = 28 and ``P`` = 7. That
+gives ``S`` = 227 with write data, ``H`` = 444 and ``Hm`` = 444, and a bound
+of 3845 cycles for AXI ports 0 to 6 and 3909 for port 7, whose fourth slot
+goes to maintenance. A time-critical region changes the counts as above.
 
 The table leaves out ``Wp``. It holds only while nobody issues clean to
 physical storage to the region, because a read that meets the write such an
@@ -499,49 +529,58 @@ Missed target
 -------------
 
 The requirement for a cluster in the first case is at most 384 cycles, and
-that stays the target. The sound bound is 1858 cycles, so the target is
-missed by 1474 cycles. Most of the gap is room in the memory write queue,
-which each of ``H``, ``Hm`` and ``B`` can meet once at 222 cycles, and the
-rest is the contention of 12 urgent entries at every shared resource.
+that stays the target. The sound bound is 1982 cycles, so the target is
+missed by 1598 cycles. Most of the gap is room in the memory write queue and
+the victim buffer, which each of ``H``, ``Hm`` and ``B`` can meet once at up
+to 262 cycles. The rest is the contention of 12 urgent entries at every
+shared resource.
 
 The cuts below could close part of the gap. Each estimate is for the first
-case, taken on its own from the hold paths. None of them is built.
+case from the hold paths, alone and then on top of the rows above it. None
+of them is built.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 16 40
+   :widths: 40 10 12 38
 
    * - Cut
-     - Saving (cycles)
+     - Alone
+     - Bound after
      - How
-   * - Room in the write queue and the victim buffer kept for the urgent
-       class
-     - about 940
-     - ``Wq`` and ``Wv`` fall to the grant wait (13). ``H`` becomes 165,
-       ``Hm`` 133 and ``B`` 105.
-   * - Set write-back that does not take read cycles from the lookup
-       (a second array port or banked sets)
-     - about 130
-     - ``Wlkp`` falls from 27 to 14 in ``S``, ``Hm``, ``B`` and every
-       ``H``, where the drop path has two lookups.
-   * - SLC way pinned while a successor waits
-     - about 45
-     - A successor reads the SLC instead of DRAM, so its settle time loses
-       the 15 cycles by which the DRAM path is longer than the snoop round.
+   * - Room in the write queue and the victim buffer kept for urgent lines
+     - 1089
+     - 893
+     - ``Wq`` and ``Wv`` fall to the grant waits (15 and 17).
+   * - Set write-back that takes no read cycles from the lookup (a second
+       array port or banked sets)
+     - 78
+     - 803
+     - A lookup grant costs one cycle, so ``Wlkp`` falls from 27 to 14.
+   * - Time-critical transactions in reserved entries only, never the pool
+     - 84
+     - 737
+     - ``uE`` falls to 9 and ``uR`` to 17.
    * - Round-issue port of its own for back-invalidations
-     - about 13
-     - ``Wrnd`` falls from 25 to 12, which shortens ``B``. ``S`` is set by
-       the DRAM path and does not change.
+     - 13
+     - 726
+     - Own rounds no longer wait for back-invalidation rounds, which
+       shortens ``B``. ``S`` is set by the DRAM path and does not change.
+   * - SLC way pinned while a successor waits
+     - 68
+     - 622
+     - A successor reads the SLC instead of DRAM, so the snoop round sets
+       the settle time of every predecessor after the first.
    * - Forwarding read data beat by beat
-     - about 12
-     - The response starts with the first DRAM beat, 3 cycles earlier in
-       ``S`` and in each ``H``.
+     - 3
+     - 610
+     - The response starts with the first DRAM beat, 3 cycles earlier.
    * - Releasing the successor at the predecessor's last response beat
-     - 0 to 36
-     - Removes CompAck (12) from the first hold path. It saves only where
-       that path is the longest, which after the first cut it is not.
+     - 0
+     - 610
+     - Removes CompAck (12) from the first hold path, which is never the
+       longest here.
 
-With all of them the first case still comes to about 720 cycles, so
+With all of them the first case still comes to about 610 cycles, so
 meeting 384 also needs fewer urgent contenders per resource or fewer
 shared resources on the path of a read.
 
@@ -561,7 +600,7 @@ that becomes eligible one cycle after slot 24 started (cycle 193 of the last
 old frame) finds no more cluster 0 slots in that frame, and its first new
 slot is slot 7 of the next frame, at cycle 256 + 56 = 312. It waits 119
 cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) - 1 = 119 instead of
-63, and the bound for the first case above becomes 1914.
+63, and the bound for the first case above becomes 2038.
 
 A requester that owns no slot in the new table has no bound under it. Its
 transactions are admitted only in reclaimed slots.
@@ -586,8 +625,18 @@ owns slots.
    clusters and AXI ports in a host mask as ``P(r)``.
 4. Add ``Hm`` if the engine is in one of those host masks, and ``B`` if one
    of those regions is shareable.
-5. Add ``Wp`` if any requester that reaches those regions issues clean to
+5. Take ``S`` with write data if ``r`` sends any.
+6. Add ``Wp`` if any requester that reaches those regions issues clean to
    physical storage, or if an AXI port can write one of them partially.
+
+A transaction keeps the class of its region lookup. To make a best-effort
+region time critical, software disables the region, waits until every
+transaction admitted under the old attributes has completed, and only then
+writes the new class and enables the region again. Without that wait an
+urgent transaction can join a chain behind a best-effort one, whose hold is
+only bounded by the best-effort figures. The wait is over at the latest
+after the largest best-effort bound of the requesters in the region's host
+mask, counted from the write that disabled it.
 
 Before setting ``SWAP``, software raises each ``BOUND[r]`` to its value
 across the swap. After ``STATUS.swap_pending`` clears, it keeps that value
@@ -619,9 +668,9 @@ pieces of that direction can come between ours and the bound is
 ``T(2N - 1)``. For a read, the R beats of the last piece follow at one per
 cycle when the master keeps ``io_r_ready_i`` high.
 
-For example, AXI port 0 in a private region has ``L`` = 2999 and ``R`` =
-2293. A 256-beat INCR read of 16-byte beats is 64 pieces, so its last line
-reaches the port at most 64 x 2999 + 63 x 2293 = 336,395 cycles after its
+For example, AXI port 0 in a private region has ``L`` = 1763 and ``R`` =
+1059. A 256-beat INCR read of 16-byte beats is 64 pieces, so its last line
+reaches the port at most 64 x 1763 + 63 x 1059 = 179,549 cycles after its
 first piece became eligible, and its four R beats follow at one per cycle.
 
 Measuring at the pins
@@ -656,8 +705,8 @@ snoop already supplied, and its own back-invalidation. The
 back-invalidation first waits for the victim line's chain, whose entry
 ahead can be of either class. So ``R`` is ``H`` of the entry's class, or
 ``Wlkp + 3 + H + B`` with the longer ``H`` of the two classes for an entry
-that can start a back-invalidation. Under the reset table that is 2637
-cycles for a cluster and 2293 for an AXI port. It is a design figure like
+that can start a back-invalidation. Under the reset table that is 1423
+cycles for a cluster and 1059 for an AXI port. It is a design figure like
 the terms above.
 
 Measured results
