@@ -26,7 +26,7 @@ def new_table():
 
 
 # Across the swap W grows to 8 x (32 - 24 + 7) - 1 for cluster 0
-SWAP_BOUND = line_bound(0, regions()[0], None, wait=swap_wait(reset_table(), new_table(), 0))
+SWAP_BOUND = line_bound(0, regions()[0], None, regions(), wait=swap_wait(reset_table(), new_table(), 0))
 
 
 @cocotb.test()

@@ -20,7 +20,7 @@ async def test_dr15_victim_not_waiting(dut):
     bound."""
     regions = [RegionSetting(0, SHARED_BASE, SHARED_LIMIT, CLUSTERS | MAINTENANCE, shareable=True,
                              time_critical=True)]
-    cluster_bound = line_bound(0, regions[0], reset_table())
+    cluster_bound = line_bound(0, regions[0], reset_table(), regions)
     env = await start(dut, regions=regions, seed=75, watchdog=CYCLES + 40_000)
     env.track_model = False
     lines = set_lines(10)

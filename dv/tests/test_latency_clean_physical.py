@@ -2,7 +2,7 @@
 
 import cocotb
 
-from lib.bounds import TERMS
+from lib.bounds import line_terms
 from lib.latency import LatencyChecker
 from lib.registers import CLUSTERS, IO_PORTS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
@@ -74,8 +74,9 @@ async def test_latency_clean_physical(dut):
         await task
     env.dram.slowest = False
 
+    service = line_terms(2, regions()[0], regions(), 0, write_data=False).service
     env.log.info(f"reads behind a clean to physical storage took {waits} cycles from request to last beat, "
-                 f"against S = {TERMS.service} for the service alone")
+                 f"against S = {service} for the service alone")
     checker.check(requesters=(1, 2, 4, 5, 6, 7))
     await checker.check_monitors()
     await final_image(env, sample=64, rng=env.rng)

@@ -31,7 +31,7 @@ def regions():
 
 
 # A cluster on the time-critical region of the four clusters and the engine, reset table
-CLUSTER_BOUND = line_bound(0, regions()[0], reset_table())
+CLUSTER_BOUND = line_bound(0, regions()[0], reset_table(), regions())
 
 
 async def run_latency(env, seed, cycles, io_workers=8, cluster_gap=(0, 24)):

@@ -146,7 +146,7 @@ async def test_latency_worst_case_axi(dut):
     eligible = access.address_cycle + AXI_ELIGIBLE["read"]
     latency = access.end_cycle - AXI_PIN_DELAY["read"] - eligible
     monitored = await env.regs.read(MAX_LATENCY + MONITOR_STRIDE * REQUESTER)
-    bound = line_bound(REQUESTER, env.model.region_for(chain_line)[1], reset_table())
+    bound = line_bound(REQUESTER, env.model.region_for(chain_line)[1], reset_table(), env.model.regions)
     env.log.info(f"frame starts in cycle {first}, AXI port {PORT} eligible in cycle {eligible}")
     env.log.info(f"  back-inval snoops of L in cycles {sorted(snoop.cycle for snoop in back)}")
     for cluster in CLUSTER_REQUEST:

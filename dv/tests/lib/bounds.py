@@ -4,28 +4,64 @@ from dataclasses import dataclass
 
 from model.encodings import MAINT_REQUESTER, NUM_SLOTS, SLOT_CYCLES, reset_slot_owner
 
-HN_PEERS = 0x0FF
-POOL_PEERS = 0x0FF
+NUM_ENTRIES = 16
 POOL_MAINT_REQUESTER = 8
 
 
 @dataclass(frozen=True)
 class Terms:
-    """Term figures in cycles (latency bound section, Terms)."""
+    """Components without any wait, in cycles (latency bound section,
+    Terms), and the constants of the waits."""
     admission: int = 3
-    service: int = 51
-    hold: int = 63
-    maintenance_hold: int = 40
-    back_invalidation: int = 37
+    lookup: int = 3
+    snoop_round: int = 32
+    dram_read: int = 46
+    slc_read: int = 4
+    response: int = 2
+    compack: int = 12
+    write: int = 5
+    buffer_read: int = 1
+    drop: int = 4
+    # The first line leaves the write queue within 87 cycles, every later one within 5 more
+    queue_first: int = 87
+    queue_line: int = 5
+    # A best-effort request gets the turn after this many urgent grants
+    urgent_run: int = 8
+    # Wp, for regions where a clean to physical storage or a partial AXI
+    # write can queue a write that a later read of the line waits for
     write_queue_wait: int = 104
 
 
 TERMS = Terms()
 
-# Measuring at the pins: an AXI piece's decode time, and how long an entry
-# may stay busy after its last response beat
+# Measuring at the pins: an AXI piece's decode time
 PORT_DECODE = 2
-RETIRE_ALLOWANCE = 46
+
+
+@dataclass(frozen=True)
+class Build:
+    """Requesters and tracker entries of one build. reserved maps a
+    requester to its reserved entries, and cluster_entries are the entries
+    that can hold a cluster read, so can start a back-invalidation."""
+    name: str
+    peers: int
+    maintenance: int
+    reserved: dict
+    pool: tuple
+    cluster_entries: tuple
+
+    def entries(self, requester):
+        """E: how many entries the requester can hold."""
+        return len(self.reserved.get(requester, ())) + len(self.pool)
+
+
+HN = Build("hn", 0x0FF, MAINT_REQUESTER,
+           {**{cluster: (2 * cluster, 2 * cluster + 1) for cluster in range(4)},
+            **{4 + port: (8 + port,) for port in range(4)}, MAINT_REQUESTER: (12,)},
+           (13, 14, 15), tuple(range(8)) + (13, 14, 15))
+POOL = Build("pool", 0x0FF, POOL_MAINT_REQUESTER,
+             {**{port: (port,) for port in range(8)}, POOL_MAINT_REQUESTER: (8,)},
+             tuple(range(9, 16)), ())
 
 
 def hosts_of(region):
@@ -69,56 +105,180 @@ def swap_wait(old, new, requester):
     return max(waits, default=None)
 
 
+def contenders(regions, build=HN):
+    """(uE, uR): urgent entries and urgent snoop rounds, counted from the
+    host masks of the time-critical regions."""
+    critical = [region for region in regions if enabled(region) and region.time_critical]
+    own = set()
+    for region in critical:
+        for requester, entries in build.reserved.items():
+            if (hosts_of(region) >> requester) & 1:
+                own.update(entries)
+    if critical:
+        own.update(build.pool)
+    return len(own | set(build.cluster_entries)), len(own) + len(build.cluster_entries)
+
+
 @dataclass(frozen=True)
-class Build:
-    """What the bound of one build counts: the requesters that can be ahead
-    on a line, whether a back-invalidation can be, and the engine."""
-    peers: int
-    maintenance: int
-    filter: bool
+class Waits:
+    buffer: int
+    lookup: int
+    round: int
+    slc: int
+    address: int
+    queue: int
 
 
-HN = Build(HN_PEERS, MAINT_REQUESTER, True)
-POOL = Build(POOL_PEERS, POOL_MAINT_REQUESTER, False)
+def queue_time(lines, terms=TERMS):
+    """Q(k): until k lines have left the memory write queue."""
+    return terms.queue_first + terms.queue_line * (lines - 1)
 
 
-def chain_terms(requester, region, build=HN, terms=TERMS, write_queue=False):
-    """P(r) * H + Hm + B, and Wp where asked, for a line of one region. No
-    other maintenance operation can be ahead of one of the engine's own."""
+def turns(count, terms=TERMS):
+    """b(n): best-effort turns that fall into n urgent grants."""
+    return 1 + count // terms.urgent_run
+
+
+def class_waits(urgent, regions, build=HN, terms=TERMS):
+    """The waits of one class (Arbitration after admission, Waits of each
+    class)."""
+    entries, rounds = contenders(regions, build)
+    if urgent:
+        grants = entries - 1 + turns(entries - 1, terms)
+        round_grants = rounds - 1 + turns(rounds - 1, terms)
+        return Waits(grants, 2 * grants + 1, round_grants, grants, 2 * grants, queue_time(2 * (grants + 1), terms))
+    others = NUM_ENTRIES - 1
+    grants = (terms.urgent_run + 1) * (others + 1) - 1 if entries else others
+    return Waits(grants, 2 * grants + 1, grants, grants, 2 * grants, queue_time(2 * (grants + 1), terms))
+
+
+@dataclass(frozen=True)
+class Hold:
+    """Settle time, S, H and Hm of one class, for one requester's response
+    channel. S and settle are without write data, S_data and settle_data
+    with it."""
+    settle: int
+    settle_data: int
+    service: int
+    service_data: int
+    hold: int
+    maintenance_hold: int
+
+
+def hold_paths(waits, channel_entries, terms=TERMS):
+    """Hold paths of the latency bound section."""
+    settle = waits.lookup + terms.lookup + max(waits.round + terms.snoop_round, waits.address + terms.dram_read,
+                                               waits.slc + terms.slc_read)
+    settle_data = settle + waits.buffer + terms.buffer_read
+    channel = 4 * (channel_entries - 1)
+
+    def paths(start):
+        return (max(start, waits.lookup + terms.lookup + waits.queue) + waits.slc + terms.write,
+                start + waits.queue + terms.write,
+                start + waits.lookup + terms.drop)
+
+    service = settle + terms.response + channel
+    service_data = settle_data + terms.response + channel
+    hold = max((service_data + terms.compack,) + paths(settle_data))
+    return Hold(settle, settle_data, service, service_data, hold, max((service,) + paths(settle)))
+
+
+def back_invalidation(regions, build=HN, terms=TERMS):
+    """B, always of the urgent class, or 0 where nothing can back-invalidate."""
+    if not build.cluster_entries:
+        return 0
+    waits = class_waits(True, regions, build, terms)
+    return (waits.round + terms.snoop_round + waits.lookup + terms.lookup + max(waits.slc, waits.queue)
+            + terms.write)
+
+
+@dataclass(frozen=True)
+class LineBound:
+    """The terms of one requester on a line of one region."""
+    wait: int
+    admission: int
+    others: int
+    hold: int
+    maintenance_hold: int
+    back_invalidation: int
+    service: int
+    write_queue_wait: int
+
+    @property
+    def total(self):
+        return (self.wait + self.admission + self.others * self.hold + self.maintenance_hold
+                + self.back_invalidation + self.service + self.write_queue_wait)
+
+
+def longest_channel(build):
+    return max(build.entries(requester) for requester in build.reserved)
+
+
+def line_terms(requester, region, regions, wait, build=HN, terms=TERMS, write_data=True, write_queue=False):
+    """Terms of L(r) for a transaction on a line of region. Predecessors
+    count with the longest hold of their class over every requester's
+    response channel. No other maintenance operation can be ahead of one of
+    the engine's own, and its service is its own line operation."""
+    urgent = bool(region.time_critical)
+    waits = class_waits(urgent, regions, build, terms)
     hosts = hosts_of(region)
+    own = hold_paths(waits, build.entries(requester), terms)
+    predecessor = hold_paths(waits, longest_channel(build), terms)
+    engine = hold_paths(waits, build.entries(build.maintenance), terms)
     others = bin(hosts & build.peers & ~(1 << requester)).count("1")
-    total = others * terms.hold + (terms.write_queue_wait if write_queue else 0)
+    maintenance = 0
     if (hosts >> build.maintenance) & 1 and requester != build.maintenance:
-        total += terms.maintenance_hold
-    if build.filter and region.shareable:
-        total += terms.back_invalidation
-    return total
+        maintenance = engine.maintenance_hold
+    back = back_invalidation(regions, build, terms) if region.shareable else 0
+    if requester == build.maintenance:
+        service = own.maintenance_hold
+    else:
+        service = own.service_data if write_data else own.service
+    return LineBound(wait, terms.admission, others, predecessor.hold, maintenance, back, service,
+                     terms.write_queue_wait if write_queue else 0)
 
 
-def service(requester, build=HN, terms=TERMS):
-    """S, or for the engine its own line operation."""
-    return terms.maintenance_hold if requester == build.maintenance else terms.service
-
-
-def line_bound(requester, region, table, build=HN, terms=TERMS, write_queue=False, wait=None):
+def line_bound(requester, region, table, regions=None, build=HN, terms=TERMS, write_data=True,
+               write_queue=False, wait=None):
     """L(r) for a transaction on a line of region (None for a refused
-    access), or None when the requester owns no slot. wait replaces W(r),
-    as across a swap."""
+    access, which ends with the lookup and waits for nothing after it), or
+    None when the requester owns no slot. regions is the whole region table
+    the contenders are counted from, region alone when not given. wait
+    replaces W(r), as across a swap."""
     wait = slot_wait(table, requester) if wait is None else wait
     if wait is None:
         return None
-    chain = chain_terms(requester, region, build, terms, write_queue) if region is not None else 0
-    return wait + terms.admission + chain + service(requester, build, terms)
+    if region is None:
+        return wait + terms.admission + terms.lookup + terms.response
+    regions = [region] if regions is None else regions
+    return line_terms(requester, region, regions, wait, build, terms, write_data, write_queue).total
 
 
 def register_bound(requester, regions, table, build=HN, terms=TERMS, write_queue_regions=(), wait=None):
     """BOUND[r] as software programs it: the worst region the requester can
-    reach, or a refused access when it reaches none."""
+    reach, with write data, or a refused access when it reaches none."""
     wait = slot_wait(table, requester) if wait is None else wait
     if wait is None:
         return None
     reachable = [(index, region) for index, region in enumerate(regions)
                  if enabled(region) and (hosts_of(region) >> requester) & 1]
-    chain = max((chain_terms(requester, region, build, terms, index in write_queue_regions)
-                 for index, region in reachable), default=0)
-    return wait + terms.admission + chain + service(requester, build, terms)
+    if not reachable:
+        return line_bound(requester, None, table, regions, build, terms, wait=wait)
+    return max(line_terms(requester, region, regions, wait, build, terms,
+                          write_queue=index in write_queue_regions).total for index, region in reachable)
+
+
+def retire_allowance(requester, regions, build=HN, terms=TERMS):
+    """R: how long an entry may stay busy after its last response beat. H of
+    the classes the requester can use, or for an entry that can start a
+    back-invalidation the lookup, the longer H of the two classes and B."""
+    reachable = [region for region in regions if enabled(region) and (hosts_of(region) >> requester) & 1]
+    channel = longest_channel(build)
+    classes = {bool(region.time_critical) for region in reachable} or {True, False}
+    holds = [hold_paths(class_waits(urgent, regions, build, terms), channel, terms).hold for urgent in classes]
+    if requester in build.reserved and set(build.reserved[requester]) & set(build.cluster_entries):
+        longer = max(hold_paths(class_waits(urgent, regions, build, terms), channel, terms).hold
+                     for urgent in (True, False))
+        lookup = class_waits(True, regions, build, terms).lookup
+        return lookup + terms.lookup + longer + back_invalidation(regions, build, terms)
+    return max(holds)

@@ -11,7 +11,7 @@ from model.encodings import FIRST_IO_REQUESTER, MAINT_REQUESTER, NUM_CLUSTERS, N
     line_of
 from model.maint_model import MaintOp
 
-from .bounds import PORT_DECODE, RETIRE_ALLOWANCE, line_bound, register_bound, reset_table
+from .bounds import PORT_DECODE, line_bound, register_bound, reset_table, retire_allowance
 from .burst_traffic import BurstTraffic
 from .env import SEED_STRIDE
 from .maint import DONE, Maintenance, by_address
@@ -240,11 +240,16 @@ class LatencyChecker:
         """Measure only transactions that end from now on."""
         self.since = self.env.cycle
 
-    def bound_of(self, requester, line):
+    def bound_of(self, requester, line, write_data=True):
+        regions = self.env.model.regions
         index, region = self.env.model.region_for(line)
         if region is None or not (region.host_mask >> requester) & 1:
-            return line_bound(requester, None, self.table)
-        return line_bound(requester, region, self.table, write_queue=index in self.write_queue_regions)
+            return line_bound(requester, None, self.table, regions)
+        return line_bound(requester, region, self.table, regions, write_data=write_data,
+                          write_queue=index in self.write_queue_regions)
+
+    def retire_allowance(self, requester):
+        return retire_allowance(requester, self.env.model.regions)
 
     def cluster_rows(self, since):
         """The monitor counts from eligibility to one cycle before the last
@@ -252,10 +257,13 @@ class LatencyChecker:
         request on the pins in cycle t, or t_d + 2 for its last write data
         beat, which gives the upper limit. For the pin latency we also wait for the
         credits, for the older request to leave the port, and for one of the
-        two reserved entries, which an entry frees at most 46 cycles after
-        its last response beat."""
+        two reserved entries, which an entry frees at most R cycles after its
+        last response beat. A transaction is eligible by the time its own
+        request credit comes back, because that marks its admission, so the
+        earlier of the two starts is taken."""
         rows = []
         for cluster in self.clusters:
+            retire = self.retire_allowance(cluster.cluster)
             ends = []
             for index, txn in enumerate(cluster.requests):
                 if txn.end_cycle is None or txn.reset or txn.cancelled:
@@ -270,18 +278,22 @@ class LatencyChecker:
                     older = cluster.admitted(index - 1)
                     start = max(start, older + 1) if older is not None else None
                 if len(ends) >= 2 and start is not None:
-                    start = max(start, sorted(ends)[-2] + RETIRE_ALLOWANCE)
+                    start = max(start, sorted(ends)[-2] + retire)
+                admitted = cluster.admitted(index)
+                if admitted is not None:
+                    start = admitted if start is None else min(start, admitted)
                 ends.append(txn.end_cycle)
                 end = txn.end_cycle - PIN_DELAY
                 if txn.end_cycle < since:
                     continue
                 latency = end - start if start is not None and start <= end else None
+                bound = self.bound_of(cluster.cluster, txn.line, txn.data_done_cycle is not None)
                 rows.append(Measured(cluster.cluster, f"{txn.opcode.name} of {txn.line:#x}", txn.line, latency,
-                                     end - earliest, self.bound_of(cluster.cluster, txn.line), txn.end_cycle))
+                                     end - earliest, bound, txn.end_cycle))
         return rows
 
     def axi_rows(self, since):
-        """Start at the latest of complete plus the port's decode, and 46
+        """Start at the latest of complete plus the port's decode, and R
         cycles after the last response of every earlier piece of the port
         (earlier in address order or complete earlier). A write piece whose
         end the pins do not show gets only the upper limit, from its own last
@@ -289,20 +301,22 @@ class LatencyChecker:
         rows = []
         for port in self.ports:
             requester = FIRST_IO_REQUESTER + port.port
+            retire = self.retire_allowance(requester)
             done = [access for access in port.accesses if access.end_cycle is not None
                     and access.complete_cycle is not None]
             latest_end = None
             for access in sorted(done, key=lambda item: (item.complete_cycle, item.sequence)):
                 start = access.complete_cycle + PORT_DECODE
                 if latest_end is not None:
-                    start = max(start, latest_end + RETIRE_ALLOWANCE)
+                    start = max(start, latest_end + retire)
                 latest_end = access.end_cycle if latest_end is None else max(latest_end, access.end_cycle)
                 if access.end_cycle < since:
                     continue
                 upper = access.end_cycle - access.pin_delay() - (access.complete_cycle + AXI_ELIGIBLE[access.kind])
                 latency = access.end_cycle - start if access.seen_end and start <= access.end_cycle else None
                 rows.append(Measured(requester, f"{access.kind} ID {access.ident} of {access.line:#x}", access.line,
-                                     latency, upper, self.bound_of(requester, access.line), access.end_cycle))
+                                     latency, upper, self.bound_of(requester, access.line, access.kind == "write"),
+                                     access.end_cycle))
         return rows
 
     def rows(self, since=None):
@@ -318,21 +332,25 @@ class LatencyChecker:
                                     self.bound_of(MAINT_REQUESTER, line), end_cycle))
 
     def check(self, minimum=1, requesters=range(NUM_CLUSTERS + NUM_IO_PORTS)):
-        """Fail on any transaction over its bound, or on one of requesters
-        with fewer than minimum transactions. Returns {requester: (count,
-        worst, bound)} and logs it."""
-        rows = [row for row in self.rows() if row.latency is not None]
+        """Fail on any transaction whose pin latency is over its bound, or on
+        one of requesters with fewer than minimum transactions seen. A busy
+        requester has few transactions with a pin latency, because a start
+        must wait out the retire allowance, and the rest are checked through
+        MAX_LATENCY. Returns {requester: (count, worst, bounds)} and logs it."""
+        rows = self.rows()
         summary = {}
         for requester in requesters:
             mine = [row for row in rows if row.requester == requester]
             if len(mine) < minimum:
-                self.env.fail(f"requester {requester}: only {len(mine)} transactions measured")
-            worst = max(mine, key=lambda row: row.latency)
+                self.env.fail(f"requester {requester}: only {len(mine)} transactions seen")
+            timed = [row for row in mine if row.latency is not None]
+            worst = max(timed, key=lambda row: row.latency, default=None)
             bounds = sorted({row.bound for row in mine if row.bound is not None})
-            summary[requester] = (len(mine), worst.latency, bounds)
-            self.env.log.info(f"latency requester {requester}: {len(mine):5} transactions, maximum {worst.latency} "
-                              f"cycles ({worst.what}), bound {'/'.join(map(str, bounds)) or 'none'}")
-        over = [row for row in rows if row.bound is not None and row.latency > row.bound]
+            summary[requester] = (len(mine), worst.latency if worst else None, bounds)
+            most = f"maximum {worst.latency} cycles ({worst.what})" if worst else "no pin latency"
+            self.env.log.info(f"latency requester {requester}: {len(mine):5} transactions, {len(timed)} timed at the "
+                              f"pins, {most}, bound {'/'.join(map(str, bounds)) or 'none'}")
+        over = [row for row in rows if row.latency is not None and row.bound is not None and row.latency > row.bound]
         if over:
             row = max(over, key=lambda item: item.latency - item.bound)
             self.env.fail(f"{len(over)} transactions over their bound, worst requester {row.requester} "

@@ -12,7 +12,7 @@ from model.encodings import LINE_BYTES, AxiResp, Err, initial_line, line_of
 from model.home_model import HomeModel
 from model.scoreboard import Scoreboard
 
-from .bounds import POOL, PORT_DECODE, RETIRE_ALLOWANCE, pool_reset_table, register_bound
+from .bounds import POOL, PORT_DECODE, pool_reset_table, register_bound, retire_allowance
 from .dram import DramModel
 from .env import CLOCK_NS, SEED_STRIDE, IoPort, TestbenchError
 from .registers import STATUS, STATUS_INIT_DONE, Registers, RegionSetting
@@ -202,11 +202,12 @@ class PinMonitor:
     def latencies(self, port, since=0, until=None):
         """Latency at the pins, as the latency bound section measures it: from
         the latest of the request being complete plus the port's two cycles,
-        the last response beat of every earlier transaction, and 46 cycles
-        after the latest of those. Earlier means addressed earlier, or
-        complete at the port earlier."""
+        the last response beat of every earlier transaction, and the retire
+        allowance after the latest of those. Earlier means addressed
+        earlier, or complete at the port earlier."""
         done = [transfer for transfer in self.transfers[port]
                 if transfer.end_cycle is not None and transfer.complete_cycle is not None]
+        retire = retire_allowance(port, self.env.regions, POOL)
         result = []
         for transfer in done:
             if transfer.address_cycle < since or (until is not None and transfer.address_cycle >= until):
@@ -215,7 +216,7 @@ class PinMonitor:
             earlier = [other.end_cycle for other in done if other is not transfer and
                        (other.sequence < transfer.sequence or other.complete_cycle < transfer.complete_cycle)]
             if earlier:
-                start = max(start, max(earlier) + RETIRE_ALLOWANCE)
+                start = max(start, max(earlier) + retire)
             result.append((transfer.end_cycle - start, transfer))
         return result
 
