@@ -5,13 +5,16 @@ import random
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
+from lib.bounds import line_terms, slot_wait
 from lib.cluster_agent import SNOOP_CONTRACT, SnoopPlan
 from lib.latency import LatencyChecker, line_bound, reset_table
+from lib.maint import CMD_START, MAINT_CMD, Maintenance, by_address
 from lib.registers import CLUSTERS, IO_PORTS, MAX_LATENCY, STATUS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
     final_image, shared_line, start
 from lib.traffic import IoTraffic
-from model.encodings import FRAME_CYCLES, LINE_BYTES, MAINT_REQUESTER, SLOT_CYCLES, Req, State, address_of
+from model.encodings import FRAME_CYCLES, MAINT_REQUESTER, SLOT_CYCLES, Req, State
+from model.maint_model import MaintOp
 
 FILTER_SETS = 512
 MEASURED = 0
@@ -24,26 +27,35 @@ COMPACK_CONTRACT = 8
 # evicts the chain's line from the filter) is admitted there, and the
 # measured request waits behind it in the port, so it becomes eligible
 # just after slot 0 started. Each predecessor becomes eligible a few
-# cycles before its own slot (2, 4 and 6).
+# cycles before its own slot (2, 4 and 6). In the frame before, each other
+# cluster takes its own slot (26, 28 and 30) with a read of a line of its
+# own, and the engine's clean of L is started after slot 24 so that it
+# can only get slot 31.
 EVICTING_REQUEST = -5
 MEASURED_REQUEST = -4
 PREDECESSOR_REQUEST = {1: 10, 2: 26, 3: 42}
+BUSY_REQUEST = {1: -52, 2: -36, 3: -20}
+ENGINE_START = -56
+ENGINE_SLOT_START = -SLOT_CYCLES
 ELIGIBLE = 1
 
 PROBES = SLOT_CYCLES
-IO_LINES = 32
+IO_LINES = 64
 SATURATING_WORKERS = 16
 CHAIN_INDEX = 64
+BUSY_INDEX = 900
 
 
 def regions():
     """The chain's region fills no SLC way, so every read of its lines goes
-    to DRAM. The AXI ports work on lines of their own that stay in the SLC,
-    so that DRAM serves only the chain."""
+    to DRAM and every dirty line to the write queue. The AXI ports write
+    whole lines of their own region, which fills no way either, so the
+    write queue stays busy while DRAM reads serve only the clusters."""
     return [
         RegionSetting(0, SHARED_BASE, SHARED_LIMIT, CLUSTERS | 1 << MAINT_REQUESTER, shareable=True,
                       time_critical=True, way_mask=0),
-        RegionSetting(1, BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, IO_PORTS, shareable=False, time_critical=False),
+        RegionSetting(1, BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, IO_PORTS, shareable=False, time_critical=False,
+                      way_mask=0),
     ]
 
 
@@ -111,64 +123,82 @@ def pin_log(env, name, txn):
 @cocotb.test()
 async def test_latency_worst_case(dut):
     """Cluster 0 reads line L just after its slot started. Ahead of it on L
-    are a back-invalidation of L and a ReadUnique of each other cluster,
-    each answered from DRAM at the 40-cycle limit with every snoop answered
-    in the contract's last cycle and CompAck in the last cycle of its
-    contract. The AXI ports keep their slots busy. There is no maintenance
-    engine yet, so no maintenance line operation is ahead of us."""
+    are an engine clean of L that takes dirty data to the write queue, a
+    back-invalidation of L and a ReadUnique of each other cluster, each
+    answered from DRAM at the 40-cycle limit, with every snoop answered in
+    the contract's last cycle and CompAck in the last cycle of its
+    contract. The other clusters' second entries are busy on lines of their
+    own, and the AXI ports keep the write queue busy with best-effort
+    writes."""
     env = await start(dut, regions=regions(), seed=58, watchdog=60_000)
     env.track_model = False
     checker = LatencyChecker(env)
     chain_line = shared_line(CHAIN_INDEX)
     fillers = [shared_line(CHAIN_INDEX + FILTER_SETS * index) for index in range(1, 8)]
     evicting = shared_line(CHAIN_INDEX + FILTER_SETS * 8)
-    env.watch_lines([chain_line, evicting] + fillers)
+    busy = {cluster: shared_line(BUSY_INDEX + cluster) for cluster in PREDECESSORS}
+    env.watch_lines([chain_line, evicting] + fillers + list(busy.values()))
 
     phase = await slot_phase(env, shared_line(CHAIN_INDEX + 1))
 
-    # Fill the filter set of L, L first, so that L is the next victim
+    # L dirty in cluster 3 and shared by cluster 2, first in its filter set,
+    # so that L is the next victim and stays in the filter after the clean
     clusters = env.clusters
+    await clusters[3].read_unique(chain_line, store=bytes(range(64)))
     await clusters[2].read_shared(chain_line)
-    await clusters[3].read_shared(chain_line)
     for line in fillers:
         await clusters[1].read_shared(line)
         clusters[1].silent_evict(line)
+
+    # Each busy line dirty in the cluster after its reader, so its read snoops
+    for cluster, line in busy.items():
+        owner = PREDECESSORS[cluster % len(PREDECESSORS)]
+        await clusters[owner].read_unique(line, store=bytes([cluster]) * 64)
     await env.quiesce()
 
-    # Warm the AXI lines into the SLC, then keep 16 transactions in flight on every port
-    lines = {port: [best_effort_line(256 * port + index) for index in range(IO_LINES)] for port in range(4)}
-    warm = [cocotb.start_soon(env.ports[port].read(address_of(line), LINE_BYTES, snoop=False))
-            for port in lines for line in lines[port]]
-    for task in warm:
-        await task
+    maint = Maintenance(env)
+    await maint.enable_done_irq()
     frame = await frame_start(env, phase)
     first = frame + FRAME_CYCLES * ((env.cycle - frame) // FRAME_CYCLES + 3)
-    io = [IoTraffic(env, port, lines[port], 580 + port, workers=SATURATING_WORKERS) for port in range(4)]
+    lines = {port: [best_effort_line(256 * port + index) for index in range(IO_LINES)] for port in range(4)}
+    io = [IoTraffic(env, port, lines[port], 580 + port, workers=SATURATING_WORKERS, write_share=1.0)
+          for port in range(4)]
     io_tasks = [cocotb.start_soon(traffic.run(first + 2 * FRAME_CYCLES)) for traffic in io]
 
     # Every snoop on the contract's edge, CompAck on its edge and DRAM reads of L at the limit
+    watched = {chain_line} | set(busy.values())
     for agent in clusters:
         agent.snoop_hooks = [on_the_edge]
-        agent.compack_hook = lambda agent, txn: COMPACK_CONTRACT if txn.line == chain_line else None
-    env.dram.exact_lines.add(chain_line)
+        agent.compack_hook = lambda agent, txn: COMPACK_CONTRACT if txn.line in watched else None
+    env.dram.exact_lines.update(watched)
     reads_before = len(env.dram.exact_latencies)
+    await maint.program(by_address(MaintOp.CLEAN_POC, chain_line, chain_line))
     await env.regs.write(MAX_LATENCY, 0)
 
     plan = [(first + EVICTING_REQUEST, MEASURED, Req.READ_SHARED, evicting),
             (first + MEASURED_REQUEST, MEASURED, Req.READ_UNIQUE, chain_line)]
     plan += [(first + PREDECESSOR_REQUEST[cluster], cluster, Req.READ_UNIQUE, chain_line) for cluster in PREDECESSORS]
+    plan += [(first + BUSY_REQUEST[cluster], cluster, Req.READ_SHARED, busy[cluster]) for cluster in PREDECESSORS]
+    plan += [(first + ENGINE_START, None, None, chain_line)]
+    plan.sort(key=lambda item: item[0])
     txns = {}
     planned = {}
     for cycle, cluster, opcode, line in plan:
         await at_cycle(env, cycle)
+        if cluster is None:
+            maint.watch.arm()
+            maint.start_cycle = env.cycle
+            cocotb.start_soon(env.regs.write(MAINT_CMD, CMD_START))
+            continue
         clusters[cluster].make_room(line)
         txn = clusters[cluster].request(opcode, line)
         txns[(cluster, line)] = txn
         planned[(cluster, line)] = cycle
-        if cluster in PREDECESSORS:
+        if cluster in PREDECESSORS and line == chain_line:
             cocotb.start_soon(drop_when_answered(clusters[cluster], txn))
     for txn in txns.values():
         await txn.finished.wait()
+    await maint.wait_done(limit=4000)
     for task in io_tasks:
         await task
     for agent in clusters:
@@ -187,34 +217,50 @@ async def test_latency_worst_case(dut):
     ends = [txn.end_cycle for txn in chain]
     if ends != sorted(ends):
         env.fail(f"the chain on L did not run in slot order: last beats {ends}")
-    back = [snoop for _, snoop in env.snoops_between(first, line=chain_line) if snoop.snoop_id & 1]
+    snoops_of_l = env.snoops_between(first - FRAME_CYCLES // 2, line=chain_line)
+    engine = [snoop for cluster, snoop in snoops_of_l if cluster == 3 and snoop.cycle < first + ELIGIBLE]
+    back = [snoop for _, snoop in snoops_of_l if snoop.snoop_id & 1]
+    if not engine or engine[0].cycle < first + ENGINE_SLOT_START:
+        env.fail(f"the engine's clean of L did not snoop cluster 3 in slot 31: {engine}")
     if not back:
         victims = sorted({snoop.line for _, snoop in env.snoops_between(first) if snoop.snoop_id & 1})
         env.fail(f"the evicting read did not back-invalidate L ({chain_line:#x}), it chose "
                  f"{[hex(line) for line in victims]}")
-    if max(snoop.cycle for snoop in back) > chain[0].issue_cycle + SLOT_CYCLES:
-        env.fail("the back-invalidation of L started after the first predecessor joined the chain")
+    if min(snoop.cycle for snoop in back) <= engine[0].response_cycle:
+        env.fail("the back-invalidation of L did not wait for the engine's clean")
+    if max(snoop.response_cycle for snoop in back) >= chain[0].end_cycle:
+        env.fail("the first predecessor on L finished before the back-invalidation of L was answered")
     reads = env.dram.exact_latencies[reads_before:]
-    if len(reads) != len(chain) or any(latency != 40 for _, latency in reads):
-        env.fail(f"DRAM reads of L were not all at the 40-cycle limit: {reads}")
+    if not reads or any(latency != 40 for _, latency in reads):
+        env.fail(f"DRAM reads of the case were not all at the 40-cycle limit: {reads}")
 
     # Report
+    region = env.model.region_for(chain_line)[1]
     eligible = first + ELIGIBLE
     latency = measured.end_cycle - 1 - eligible
-    bound = line_bound(MEASURED, env.model.region_for(chain_line)[1], reset_table())
+    bound = line_bound(MEASURED, region, reset_table(), env.model.regions, write_data=False)
+    terms = line_terms(MEASURED, region, env.model.regions, slot_wait(reset_table(), MEASURED), write_data=False)
     env.log.info(f"frame starts in cycle {first}, cluster {MEASURED} eligible in cycle {eligible}")
+    env.log.info(f"  engine clean of L snoops cluster 3 in cycle {engine[0].cycle}, answered "
+                 f"{engine[0].response_cycle}, done interrupt in cycle {maint.watch.cycle}")
     env.log.info(f"  back-inval snoops of L in cycles {sorted(snoop.cycle for snoop in back)}, "
                  f"answered {sorted(snoop.response_cycle for snoop in back)}")
+    for cluster in PREDECESSORS:
+        pin_log(env, f"cluster {cluster}", txns[(cluster, busy[cluster])])
     for cluster in PREDECESSORS:
         pin_log(env, f"cluster {cluster}", txns[(cluster, chain_line)])
     pin_log(env, f"cluster {MEASURED}", measured)
     env.log.info(f"  gaps between the chain's last response beats: "
-                 f"{[later - earlier for earlier, later in zip(ends, ends[1:])]}")
+                 f"{[later - earlier for earlier, later in zip(ends, ends[1:])]}, against H = {terms.hold}")
+    env.log.info(f"  DRAM reads at the limit: {len(reads)}, write queue entries the AXI ports made: "
+                 f"{env.dram.writes_done}")
     # The measured request cannot be eligible before the first cycle after
     # its slot started, because the evicting request is ahead of it in the port
     monitored = await env.regs.read(MAX_LATENCY)
     env.log.info(f"worst case: measured {monitored} cycles (MAX_LATENCY), {latency} from the first cycle after "
-                 f"the slot start, bound {bound}, required at most {REQUIRED_BOUND}")
+                 f"the slot start, bound {bound} (W {terms.wait} + A {terms.admission} + {terms.others} x H "
+                 f"{terms.hold} + Hm {terms.maintenance_hold} + B {terms.back_invalidation} + S {terms.service}), "
+                 f"required at most {REQUIRED_BOUND}")
     if not latency - 2 <= monitored <= latency:
         env.fail(f"MAX_LATENCY[{MEASURED}] is {monitored}, the pins allow {latency - 2} to {latency}")
     if monitored > bound:
