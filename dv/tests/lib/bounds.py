@@ -127,6 +127,7 @@ class Waits:
     slc: int
     address: int
     queue: int
+    victim: int
 
 
 def queue_time(lines, terms=TERMS):
@@ -141,15 +142,21 @@ def turns(count, terms=TERMS):
 
 def class_waits(urgent, regions, build=HN, terms=TERMS):
     """The waits of one class (Arbitration after admission, Waits of each
-    class)."""
+    class). Every entry can make an urgent victim read at the SLC data
+    port, and a tracker write waits for one write of each other entry with
+    a victim line between each two."""
     entries, rounds = contenders(regions, build)
+    others = NUM_ENTRIES - 1
+    victim_grants = others + turns(others, terms)
+    queue = queue_time(2 * NUM_ENTRIES, terms)
+    victim = queue_time(2 * (victim_grants + 1), terms)
     if urgent:
         grants = entries - 1 + turns(entries - 1, terms)
         round_grants = rounds - 1 + turns(rounds - 1, terms)
-        return Waits(grants, 2 * grants + 1, round_grants, grants, 2 * grants, queue_time(2 * (grants + 1), terms))
-    others = NUM_ENTRIES - 1
-    grants = (terms.urgent_run + 1) * (others + 1) - 1 if entries else others
-    return Waits(grants, 2 * grants + 1, grants, grants, 2 * grants, queue_time(2 * (grants + 1), terms))
+        return Waits(grants, 2 * grants + 1, round_grants, victim_grants, 2 * (grants + 1), queue, victim)
+    best_effort = (terms.urgent_run + 1) * (others + 1) - 1
+    grants = best_effort if entries else others
+    return Waits(grants, 2 * grants + 1, grants, best_effort, 2 * (grants + 1), queue, victim)
 
 
 @dataclass(frozen=True)
@@ -173,7 +180,7 @@ def hold_paths(waits, channel_entries, terms=TERMS):
     channel = 4 * (channel_entries - 1)
 
     def paths(start):
-        return (max(start, waits.lookup + terms.lookup + waits.queue) + waits.slc + terms.write,
+        return (max(start, waits.lookup + terms.lookup + waits.victim) + waits.slc + terms.write,
                 start + waits.queue + terms.write,
                 start + waits.lookup + terms.drop)
 
