@@ -375,29 +375,33 @@ is revised, so most rows below have no fix and no test yet.
        line, and its back-invalidation runs at best-effort priority, so
        ``B`` exceeds 37 under time-critical load.
      - high
-     - Proposal only: every back-invalidation runs at time-critical
-       priority.
-     - none yet
+     - Every step of a back-invalidation (its round, its SLC lookup and
+       its SLC write) and every SLC victim read is urgent in any entry, and
+       ``B`` counts those waits.
+     - ``TermB`` in every test, ``test_latency_stress``
    * - RV2-10
      - Time-critical first on the write queue issues a newer write of a
        line before an older one, so DRAM keeps the older data.
      - high
-     - Proposal only: the write queue stays in order.
-     - none yet
+     - The write queue stays in order, and the port into it has no
+       classes.
+     - ``memory_ordering``
    * - RV2-11
      - An AXI port in the host mask of a time-critical region runs there
        as time-critical, so a cluster contends with up to 15 entries.
      - medium
-     - Proposal only: count time-critical entries from the host masks and
-       state the count in each bound.
-     - none yet
+     - Urgent contenders are counted from the host masks of the
+       time-critical regions, and every entry checks its terms with the
+       counts of the region table in force.
+     - term checks in every test, ``test_latency_random``
    * - RV2-12
      - The DRAM contract counts 40 cycles from each read's own ARVALID, so
        a controller that holds ARREADY low delays every read behind the
        one offered, whatever the arbiter.
      - high
-     - None yet. Proposed: an acceptance rule for ARREADY, AWREADY and
-       WREADY in the DRAM contract, and the address issue wait as a term.
+     - The address issue wait is counted in ``S`` (``War``), one offered
+       best-effort address included. The acceptance rule of the DRAM
+       contract is not written yet.
      - none yet
 
 The reviewer also estimated the bound with time-critical priority and

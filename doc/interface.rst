@@ -1391,6 +1391,14 @@ transaction keeps the attributes of its lookup, and a region written while
 transactions are in flight affects only later admissions. Because a region
 is written in several registers, software disables it while changing it.
 
+The time-critical attribute puts a region's transactions in the urgent
+class, which the tracker serves first at the port buffers, the lookup, the
+snoop round issue and the SLC data port. The latency bound depends on it
+(`Latency bound <latency.rst>`_, Arbitration after admission). Before it
+makes a best-effort region time critical, software waits until every
+transaction admitted under the old attributes has completed, as that
+section describes.
+
 The way mask limits the SLC ways a fill of that region may use. A way mask
 of 0 is legal, and such a region never allocates in the SLC. Best-effort
 regions (time critical = 0) also may not fill the ways in ``LOCKED_WAYS``.

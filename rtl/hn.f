@@ -29,6 +29,7 @@ rtl/core/slh_lookup_store.sv
 rtl/core/slh_lookup.sv
 rtl/core/slh_tracker_chain.sv
 rtl/core/slh_tracker_decide.sv
+rtl/core/slh_tracker_arb.sv
 rtl/core/slh_tracker_reply.sv
 rtl/core/slh_tracker_entry_data.sv
 rtl/core/slh_tracker_entry_sources.sv

@@ -2,14 +2,15 @@
 //
 // Sixteen entries each run one admitted transaction to completion, all at the
 // same time. Entries on one line are chained in admission order and released
-// one at a time. Everything the entries share (the lookup pipeline, the snoop
-// engine, the SLC data banks, the memory write queue, the port buffers and the
-// response channels) is arbitrated round-robin, so every wait is bounded.
+// one at a time. Everything the entries share is granted urgent first with
+// one round-robin pointer, where an entry is urgent when its region is time
+// critical or while it runs a back-invalidation, so every wait is bounded.
 `include "slh_assert.svh"
 
 module slh_tracker
   import slh_pkg::*;
   import slh_core_pkg::*;
+  import slh_tracker_pkg::*;
 #(
     parameter build_e      Build         = BuildHn,
     parameter int unsigned SlcKib        = 128,
@@ -18,9 +19,10 @@ module slh_tracker
     input logic clk_i,
     input logic rst_ni,
 
-    input logic   [7:0] snoop_timeout_i,
-    input logic   [7:0] compack_timeout_i,
-    input stamp_t       now_i,
+    input logic            [7:0] snoop_timeout_i,
+    input logic            [7:0] compack_timeout_i,
+    input requester_mask_t       urgent_hosts_i,
+    input stamp_t                now_i,
 
     // Admission
     input  logic        alloc_valid_i,
@@ -82,17 +84,19 @@ module slh_tracker
     input  logic            mem_wr_ready_i,
     input  logic            mem_wr_done_valid_i,
     input  mem_write_done_t mem_wr_done_i,
+    input  logic            victim_valid_i,
+    input  logic            victim_ready_i,
 
     // Events for the monitors
-    output entry_mask_t                  txn_done_o,
-    output requester_t  [NumEntries-1:0] txn_requester_o,
-    output stamp_t      [NumEntries-1:0] txn_eligible_o,
-    output stamp_t                       txn_finish_o,
-    output logic                         filter_hit_o,
-    output logic        [           2:0] snoops_sent_o,
-    output logic                         back_inval_o,
-    output logic                         compack_miss_o,
-    output compack_log_t                 compack_log_o
+    output entry_mask_t                   txn_done_o,
+    output requester_t   [NumEntries-1:0] txn_requester_o,
+    output stamp_t       [NumEntries-1:0] txn_eligible_o,
+    output stamp_t                        txn_finish_o,
+    output logic                          filter_hit_o,
+    output logic         [           2:0] snoops_sent_o,
+    output logic                          back_inval_o,
+    output logic                          compack_miss_o,
+    output compack_log_t                  compack_log_o
 );
 
   localparam int unsigned NumRounds = 2 * NumEntries;
@@ -149,6 +153,18 @@ module slh_tracker
 
   assign adm_error = !adm_i.region.hit || !adm_i.region.host_ok || (adm_i.req.op == OpIllegal);
 
+  // Classes. The region's time-critical bit rides on every lookup request of
+  // the entry, and back-invalidation work is urgent in any entry.
+  entry_mask_t own_urgent;
+  entry_mask_t urgent;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      own_urgent[e] = lookup[e].time_critical;
+      urgent[e] = own_urgent[e] || bi_claim[e];
+    end
+  end
+
   // Port buffer reads, one per cycle. The port registers the line, so the
   // shared bus carries the requester read in the previous cycle.
   entry_mask_t buf_arb_grant;
@@ -159,12 +175,14 @@ module slh_tracker
   line_strb_t  buf_strb;
   logic        buf_superseded;
 
-  slh_rr_arb #(
-      .NUM_REQ(NumEntries)
+  slh_tracker_arb #(
+      .NUM_REQ(NumEntries),
+      .TURN   (BestEffortTurn)
   ) u_buf_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (buf_req),
+      .urgent_i     (urgent),
       .advance_i    (1'b1),
       .grant_o      (buf_arb_grant),
       .grant_index_o(buf_arb_index),
@@ -248,12 +266,14 @@ module slh_tracker
     end
   end
 
-  slh_rr_arb #(
-      .NUM_REQ(NumEntries)
+  slh_tracker_arb #(
+      .NUM_REQ(NumEntries),
+      .TURN   (BestEffortTurn)
   ) u_lookup_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (lookup_arb_req),
+      .urgent_i     (urgent),
       .advance_i    (lookup_req_ready_i),
       .grant_o      (lookup_arb_grant),
       .grant_index_o(lookup_arb_index),
@@ -279,6 +299,7 @@ module slh_tracker
 
   // Snoop rounds: own rounds and back-invalidations share one issue slot
   logic [NumRounds-1:0] round_arb_req;
+  logic [NumRounds-1:0] round_arb_urgent;
   logic [NumRounds-1:0] round_arb_grant;
   logic [RoundIndexWidth-1:0] round_arb_index;
   logic round_arb_valid;
@@ -287,17 +308,21 @@ module slh_tracker
     for (int e = 0; e < NumEntries; e++) begin
       round_arb_req[2*e] = round_req[e];
       round_arb_req[2*e+1] = bi_round_req[e];
+      round_arb_urgent[2*e] = own_urgent[e];
+      round_arb_urgent[2*e+1] = 1'b1;
       round_grant[e] = round_arb_grant[2*e];
       bi_round_grant[e] = round_arb_grant[2*e+1];
     end
   end
 
-  slh_rr_arb #(
-      .NUM_REQ(NumRounds)
+  slh_tracker_arb #(
+      .NUM_REQ(NumRounds),
+      .TURN   (BestEffortTurn)
   ) u_round_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (round_arb_req),
+      .urgent_i     (round_arb_urgent),
       .advance_i    (1'b1),
       .grant_o      (round_arb_grant),
       .grant_index_o(round_arb_index),
@@ -308,17 +333,48 @@ module slh_tracker
   assign round_o = round_arb_index[0] ? bi_round[round_arb_index[RoundIndexWidth-1:1]] :
       round[round_arb_index[RoundIndexWidth-1:1]];
 
-  // SLC data requests
+  // SLC data requests. A victim read is urgent in any entry, because a
+  // time-critical read of the victim line waits until it is in the buffer.
+  // The data banks refuse a victim read only while the victim buffer is full,
+  // and a refused winner would hold every other access, so victim reads sit
+  // out from a refusal until the buffer drains.
+  entry_mask_t slc_victim;
+  entry_mask_t slc_urgent;
+  entry_mask_t slc_arb_req;
   entry_mask_t slc_arb_grant;
   entry_t      slc_arb_index;
   logic        slc_arb_valid;
+  logic        victim_pop;
+  logic        victim_full_q;
 
-  slh_rr_arb #(
-      .NUM_REQ(NumEntries)
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      slc_victim[e] = slc[e].access == SlcReadToVictim;
+    end
+  end
+
+  assign victim_pop  = victim_valid_i && victim_ready_i;
+  assign slc_urgent  = urgent | slc_victim;
+  assign slc_arb_req = victim_full_q ? (slc_req & ~slc_victim) : slc_req;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_full_q <= 1'b0;
+    end else if (victim_pop) begin
+      victim_full_q <= 1'b0;
+    end else if (slc_req_valid_o && !slc_req_ready_i) begin
+      victim_full_q <= 1'b1;
+    end
+  end
+
+  slh_tracker_arb #(
+      .NUM_REQ(NumEntries),
+      .TURN   (BestEffortTurn)
   ) u_slc_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (slc_req),
+      .req_i        (slc_arb_req),
+      .urgent_i     (slc_urgent),
       .advance_i    (slc_req_ready_i),
       .grant_o      (slc_arb_grant),
       .grant_index_o(slc_arb_index),
@@ -341,17 +397,34 @@ module slh_tracker
     end
   end
 
-  // Memory writes
+  // Memory writes, round-robin with no class because the queue keeps them in
+  // order anyway. The write queue gives a freed line to a tracker write before
+  // the victim buffer, so after each tracker write that went in while a
+  // victim waited, the tracker holds back until that victim is in.
+  entry_mask_t mem_arb_req;
   entry_mask_t mem_arb_grant;
   entry_t      mem_arb_index;
   logic        mem_arb_valid;
+  logic        yield_q;
+
+  assign mem_arb_req = yield_q ? '0 : mem_wr_req;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      yield_q <= 1'b0;
+    end else if (!victim_valid_i || victim_pop) begin
+      yield_q <= 1'b0;
+    end else if (mem_wr_valid_o && mem_wr_ready_i) begin
+      yield_q <= 1'b1;
+    end
+  end
 
   slh_rr_arb #(
       .NUM_REQ(NumEntries)
   ) u_mem_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (mem_wr_req),
+      .req_i        (mem_arb_req),
       .advance_i    (mem_wr_ready_i),
       .grant_o      (mem_arb_grant),
       .grant_index_o(mem_arb_index),
@@ -382,6 +455,7 @@ module slh_tracker
         .rst_ni             (rst_ni),
         .snoop_timeout_i    (snoop_timeout_i),
         .compack_timeout_i  (compack_timeout_i),
+        .urgent_hosts_i     (urgent_hosts_i),
         .alloc_i            (alloc_valid_i && (alloc_entry_i == entry_t'(e))),
         .adm_valid_i        (adm_valid_i && (adm_i.entry == entry_t'(e))),
         .adm_i              (adm_i),
@@ -533,7 +607,13 @@ module slh_tracker
   `SLH_ASSERT(LookupHeld,
               lookup_req_valid_o && !lookup_req_ready_i |=> lookup_req_valid_o && $stable
               (lookup_req_o))
-  `SLH_ASSERT(SlcHeld, slc_req_valid_o && !slc_req_ready_i |=> slc_req_valid_o)
+  `SLH_ASSERT(SlcRefusesOnlyVictims,
+              slc_req_valid_o && !slc_req_ready_i |-> slc_req_o.access == SlcReadToVictim)
+  `SLH_ASSERT(VictimReadsWaitForRoom,
+              victim_full_q |-> !(slc_req_valid_o && (slc_req_o.access == SlcReadToVictim)))
+  `SLH_ASSERT(TrackerYieldsToVictim, yield_q |-> !mem_wr_valid_o)
+  `SLH_COVER(VictimBufferFull, victim_full_q && (slc_req & slc_victim) != '0)
+  `SLH_COVER(TrackerYields, yield_q && mem_wr_req != '0)
   `SLH_ASSERT(MemWriteHeld, mem_wr_valid_o && !mem_wr_ready_i |=> mem_wr_valid_o)
   `SLH_ASSERT(SnoopDoneForOpenRound, snp_done_valid_i |-> busy[snp_done_i.entry])
   `SLH_ASSERT_KNOWN(LookupValidKnown, lookup_req_valid_o)
@@ -561,51 +641,101 @@ module slh_tracker
 
 `ifdef SLH_ASSERTS_ON
   // Every request to a shared resource is granted within a fixed number of
-  // cycles. Cycles in which the resource itself is not ready do not count,
-  // because they are bounded by its own contract.
-  localparam int unsigned WaitLimit = 4 * NumEntries;
+  // grants to others, by class. Cycles in which the resource itself is not
+  // ready do not count, because they are bounded by its own contract.
+  localparam int unsigned UrgentWaitLimit = urgent_grants(NumEntries - 1);
+  localparam int unsigned UrgentRoundWaitLimit = urgent_grants(NumRounds - 1);
+  localparam int unsigned RelaxedWaitLimit = relaxed_grants(1'b1);
+  localparam int unsigned ResponseWaitLimit = NumEntries;
   localparam int unsigned DataWaitLimit = (BeatsPerLine + 1) * NumEntries;
 
-  logic [NumEntries-1:0][7:0] lookup_wait_q;
-  logic [NumEntries-1:0][7:0] round_wait_q;
-  logic [NumEntries-1:0][7:0] slc_wait_q;
-  logic [NumEntries-1:0][7:0] mem_wait_q;
-  logic [NumEntries-1:0][7:0] buf_wait_q;
-  logic [NumEntries-1:0][7:0] rsp_wait_q;
-  logic [NumEntries-1:0][7:0] dat_wait_q;
+  entry_mask_t                       urgent_q;
+  entry_mask_t                       slc_urgent_q;
+  logic        [NumEntries-1:0][7:0] lookup_wait_q;
+  logic        [NumEntries-1:0][7:0] round_wait_q;
+  logic        [NumEntries-1:0][7:0] bi_round_wait_q;
+  logic        [NumEntries-1:0][7:0] slc_wait_q;
+  logic        [NumEntries-1:0][7:0] mem_wait_q;
+  logic        [NumEntries-1:0][7:0] buf_wait_q;
+  logic        [NumEntries-1:0][7:0] rsp_wait_q;
+  logic        [NumEntries-1:0][7:0] dat_wait_q;
 
+  function automatic logic [7:0] waited(logic [7:0] count, logic waiting, logic granted);
+    if (granted) begin
+      return 8'd0;
+    end
+    return waiting ? count + 8'd1 : count;
+  endfunction
+
+  // A change of class starts the count again
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      urgent_q <= '0;
+      slc_urgent_q <= '0;
       lookup_wait_q <= '0;
       round_wait_q <= '0;
+      bi_round_wait_q <= '0;
       slc_wait_q <= '0;
       mem_wait_q <= '0;
       buf_wait_q <= '0;
       rsp_wait_q <= '0;
       dat_wait_q <= '0;
     end else begin
+      urgent_q <= urgent;
+      slc_urgent_q <= slc_urgent;
       for (int e = 0; e < NumEntries; e++) begin
-        lookup_wait_q[e] <= (lookup_req[e] && !lookup_grant[e] && lookup_req_ready_i) ?
-            lookup_wait_q[e] + 8'd1 : (lookup_grant[e] ? 8'd0 : lookup_wait_q[e]);
-        round_wait_q[e] <= ((round_req[e] && !round_grant[e]) ||
-            (bi_round_req[e] && !bi_round_grant[e])) ? round_wait_q[e] + 8'd1 : 8'd0;
-        slc_wait_q[e] <= (slc_req[e] && !slc_grant[e]) ? slc_wait_q[e] + 8'd1 : 8'd0;
-        mem_wait_q[e] <= (mem_wr_req[e] && !mem_wr_grant[e] && mem_wr_ready_i) ?
-            mem_wait_q[e] + 8'd1 : (mem_wr_grant[e] ? 8'd0 : mem_wait_q[e]);
-        buf_wait_q[e] <= (buf_req[e] && !buf_grant[e]) ? buf_wait_q[e] + 8'd1 : 8'd0;
-        rsp_wait_q[e] <= (rsp_req[e] && !rsp_grant[e]) ? rsp_wait_q[e] + 8'd1 : 8'd0;
-        dat_wait_q[e] <= (dat_req[e] && !dat_grant[e]) ? dat_wait_q[e] + 8'd1 : 8'd0;
+        lookup_wait_q[e] <= waited(
+            lookup_wait_q[e],
+            lookup_req[e] && !lookup_grant[e] && lookup_req_ready_i,
+            lookup_grant[e] || (urgent[e] != urgent_q[e])
+        );
+        round_wait_q[e] <= waited(
+            round_wait_q[e], round_req[e] && !round_grant[e], !round_req[e] || round_grant[e]
+        );
+        bi_round_wait_q[e] <= waited(
+            bi_round_wait_q[e],
+            bi_round_req[e] && !bi_round_grant[e],
+            !bi_round_req[e] || bi_round_grant[e]
+        );
+        slc_wait_q[e] <= waited(
+            slc_wait_q[e],
+            slc_arb_req[e] && !slc_grant[e] && slc_req_ready_i,
+            slc_grant[e] || !slc_req[e] || (slc_urgent[e] != slc_urgent_q[e])
+        );
+        mem_wait_q[e] <= waited(
+            mem_wait_q[e], mem_arb_req[e] && !mem_wr_grant[e] && mem_wr_ready_i, mem_wr_grant[e]
+        );
+        buf_wait_q[e] <= waited(
+            buf_wait_q[e],
+            buf_req[e] && !buf_grant[e],
+            !buf_req[e] || buf_grant[e] || (urgent[e] != urgent_q[e])
+        );
+        rsp_wait_q[e] <= waited(
+            rsp_wait_q[e], rsp_req[e] && !rsp_grant[e], !rsp_req[e] || rsp_grant[e]
+        );
+        dat_wait_q[e] <= waited(
+            dat_wait_q[e], dat_req[e] && !dat_grant[e], !dat_req[e] || dat_grant[e]
+        );
       end
     end
   end
 
   for (genvar e = 0; e < NumEntries; e++) begin : gen_bound
-    `SLH_ASSERT(LookupGrantBounded, lookup_wait_q[e] < 8'(WaitLimit))
-    `SLH_ASSERT(RoundGrantBounded, round_wait_q[e] < 8'(2 * NumRounds))
-    `SLH_ASSERT(SlcGrantBounded, slc_wait_q[e] < 8'(2 * WaitLimit))
-    `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] < 8'(WaitLimit))
-    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] < 8'(WaitLimit))
-    `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < 8'(WaitLimit))
+    logic [7:0] entry_limit;
+    logic [7:0] slc_limit;
+    logic [7:0] round_limit;
+
+    assign entry_limit = urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
+    assign slc_limit   = slc_urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
+    assign round_limit = own_urgent[e] ? 8'(UrgentRoundWaitLimit) : 8'(RelaxedWaitLimit);
+
+    `SLH_ASSERT(LookupGrantBounded, lookup_wait_q[e] <= entry_limit)
+    `SLH_ASSERT(RoundGrantBounded, round_wait_q[e] <= round_limit)
+    `SLH_ASSERT(BackInvalRoundGrantBounded, bi_round_wait_q[e] <= 8'(UrgentRoundWaitLimit))
+    `SLH_ASSERT(SlcGrantBounded, slc_wait_q[e] <= slc_limit)
+    `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] < 8'(NumEntries))
+    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= entry_limit)
+    `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < 8'(ResponseWaitLimit))
     `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] < 8'(DataWaitLimit))
   end
 `endif

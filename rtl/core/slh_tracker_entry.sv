@@ -21,8 +21,9 @@ module slh_tracker_entry
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [7:0] snoop_timeout_i,
-    input logic [7:0] compack_timeout_i,
+    input logic            [7:0] snoop_timeout_i,
+    input logic            [7:0] compack_timeout_i,
+    input requester_mask_t       urgent_hosts_i,
 
     // Allocation and the admitted record
     input logic alloc_i,
@@ -642,14 +643,18 @@ module slh_tracker_entry
   end
 
   // Latency terms
-  slh_tracker_entry_terms u_terms (
+  slh_tracker_entry_terms #(
+      .Build(Build)
+  ) u_terms (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .snoop_timeout_i  (snoop_timeout_i),
       .compack_timeout_i(compack_timeout_i),
+      .urgent_hosts_i   (urgent_hosts_i),
       .adm_valid_i      (adm_valid_i),
       .requester_i      (requester_q),
       .op_i             (op_q),
+      .urgent_i         (region_q.time_critical),
       .queued_i         (phase_q == PhaseQueued),
       .released_i       (released_i),
       .own_claim_i      (own_claim_q),

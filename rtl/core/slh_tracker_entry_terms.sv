@@ -1,27 +1,32 @@
 // Latency terms of one tracker entry, checked against their specified figures
 //
 // We count the cycles of each term of the latency bound as the entry lives
-// through it and assert the figure when the term ends. A term counts from the
-// entry's last release, because an entry sent back by the lookup waits again
-// behind a back-invalidation, which is a term of its own. Terms that rest on a
-// contract (snoop, CompAck, DRAM read without error) are not checked for a
-// transaction that saw that contract broken. Only simulation builds count.
+// through it and assert the figure of the entry's class when the term ends. A
+// term counts from the entry's last release, because an entry sent back by the
+// lookup waits again behind a back-invalidation, which is a term of its own.
+// Terms that rest on a contract (snoop, CompAck, DRAM read without error) are
+// not checked for a transaction that saw that contract broken. Only simulation
+// builds count.
 `include "slh_assert.svh"
 
 module slh_tracker_entry_terms
   import slh_pkg::*;
   import slh_tracker_pkg::*;
-(
+#(
+    parameter build_e Build = BuildHn
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [7:0] snoop_timeout_i,
-    input logic [7:0] compack_timeout_i,
+    input logic            [7:0] snoop_timeout_i,
+    input logic            [7:0] compack_timeout_i,
+    input requester_mask_t       urgent_hosts_i,
 
     // Admission and the record
     input logic       adm_valid_i,
     input requester_t requester_i,
     input op_e        op_i,
+    input logic       urgent_i,
 
     // Own line
     input logic queued_i,
@@ -42,20 +47,24 @@ module slh_tracker_entry_terms
 );
 
 `ifdef SLH_ASSERTS_ON
-  localparam int unsigned CountWidth = 12;
+  typedef term_t count_t;
 
-  typedef logic [CountWidth-1:0] count_t;
+  // Figures of the current contracts and of the entry's class
+  term_limits_t limits;
+  class_terms_t own;
+  count_t       limit_s;
+  count_t       limit_h;
+  count_t       limit_hm;
+  count_t       limit_b;
 
-  // Figures of the current contracts
-  count_t limit_s;
-  count_t limit_h;
-  count_t limit_hm;
-  count_t limit_b;
-
-  assign limit_s  = count_t'(service_cycles(snoop_timeout_i));
-  assign limit_h  = count_t'(hold_cycles(snoop_timeout_i, compack_timeout_i));
-  assign limit_hm = count_t'(maint_hold_cycles(snoop_timeout_i));
-  assign limit_b  = count_t'(back_inval_cycles(snoop_timeout_i));
+  assign limits = term_limits(
+      Build, requester_i, snoop_timeout_i, compack_timeout_i, urgent_hosts_i
+  );
+  assign own = urgent_i ? limits.urgent : limits.relaxed;
+  assign limit_s = takes_buffer(op_i) ? own.service_write : own.service;
+  assign limit_h = own.hold;
+  assign limit_hm = own.maint_hold;
+  assign limit_b = limits.back_inval;
 
   // Own line: from the last release to the last response beat and to the end
   // of the claim
@@ -168,9 +177,11 @@ module slh_tracker_entry_terms
   assign unused_inputs = ^{
     snoop_timeout_i,
     compack_timeout_i,
+    urgent_hosts_i,
     adm_valid_i,
     requester_i,
     op_i,
+    urgent_i,
     queued_i,
     released_i,
     own_claim_i,

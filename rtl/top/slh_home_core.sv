@@ -108,6 +108,18 @@ module slh_home_core
   logic       [           2:0] snoops_sent;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Requesters that reach a time-critical region, for the term checks
+  requester_mask_t              urgent_hosts;
+
+  always_comb begin
+    urgent_hosts = '0;
+    for (int i = 0; i < NumRegions; i++) begin
+      if (regions_i[i].enable && regions_i[i].time_critical) begin
+        urgent_hosts |= regions_i[i].host_mask;
+      end
+    end
+  end
+
   // Region stage
   logic                         adm_valid;
   adm_t                         adm;
@@ -150,6 +162,8 @@ module slh_home_core
   logic                                       mem_wr_ready;
   logic                                       mem_wr_done_valid;
   mem_write_done_t                            mem_wr_done;
+  logic                                       victim_valid;
+  logic                                       victim_ready;
 
   slh_tracker #(
       .Build        (Build),
@@ -160,6 +174,7 @@ module slh_home_core
       .rst_ni             (rst_ni),
       .snoop_timeout_i    (snoop_timeout_i),
       .compack_timeout_i  (compack_timeout_i),
+      .urgent_hosts_i     (urgent_hosts),
       .now_i              (now_i),
       .alloc_valid_i      (alloc_valid_i),
       .alloc_entry_i      (alloc_entry_i),
@@ -210,6 +225,8 @@ module slh_home_core
       .mem_wr_ready_i     (mem_wr_ready),
       .mem_wr_done_valid_i(mem_wr_done_valid),
       .mem_wr_done_i      (mem_wr_done),
+      .victim_valid_i     (victim_valid),
+      .victim_ready_i     (victim_ready),
       .txn_done_o         (txn_done_o),
       .txn_requester_o    (txn_requester_o),
       .txn_eligible_o     (txn_eligible_o),
@@ -260,9 +277,7 @@ module slh_home_core
   );
 
   // SLC data banks
-  logic                         victim_valid;
   mem_write_t                   victim;
-  logic                         victim_ready;
   // Buffer slots and the two read stages
   logic       [VictimDepth+1:0] victim_line_valid;
   line_addr_t [VictimDepth+1:0] victim_line;

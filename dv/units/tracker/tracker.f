@@ -6,6 +6,7 @@ rtl/core/slh_core_pkg.sv
 rtl/core/slh_tracker_pkg.sv
 rtl/core/slh_tracker_decide.sv
 rtl/core/slh_tracker_chain.sv
+rtl/core/slh_tracker_arb.sv
 rtl/core/slh_tracker_reply.sv
 rtl/core/slh_tracker_entry_data.sv
 rtl/core/slh_tracker_entry_sources.sv
