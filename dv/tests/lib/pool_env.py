@@ -204,7 +204,8 @@ class PinMonitor:
         the latest of the request being complete plus the port's two cycles,
         the last response beat of every earlier transaction, and the retire
         allowance after the latest of those. Earlier means addressed
-        earlier, or complete at the port earlier."""
+        earlier, or complete at the port earlier. A transaction whose start
+        comes after its end has no pin latency (None)."""
         done = [transfer for transfer in self.transfers[port]
                 if transfer.end_cycle is not None and transfer.complete_cycle is not None]
         retire = retire_allowance(port, self.env.regions, POOL)
@@ -217,7 +218,7 @@ class PinMonitor:
                        (other.sequence < transfer.sequence or other.complete_cycle < transfer.complete_cycle)]
             if earlier:
                 start = max(start, max(earlier) + retire)
-            result.append((transfer.end_cycle - start, transfer))
+            result.append((transfer.end_cycle - start if start <= transfer.end_cycle else None, transfer))
         return result
 
     def raw_latencies(self, port, since=0):
@@ -470,10 +471,11 @@ class PoolEnv:
         over = []
         for port, bound in enumerate(self.bounds(table)):
             measured = self.monitor.latencies(port, since, until)
-            worst = max(measured, key=lambda item: item[0], default=(None, None))
+            timed = [item for item in measured if item[0] is not None]
+            worst = max(timed, key=lambda item: item[0], default=(None, None))
             raw = max(self.monitor.raw_latencies(port, since), default=None)
             rows.append((port, len(measured), worst[0], bound, raw))
-            for value, transfer in measured:
+            for value, transfer in timed:
                 if bound is not None and value > bound:
                     over.append((port, value, bound, transfer))
         for port, count, worst, bound, raw in rows:
