@@ -348,8 +348,10 @@ class LatencyChecker:
             bounds = sorted({row.bound for row in mine if row.bound is not None})
             summary[requester] = (len(mine), worst.latency if worst else None, bounds)
             most = f"maximum {worst.latency} cycles ({worst.what})" if worst else "no pin latency"
+            unproven = sum(1 for row in mine if row.bound is not None and row.upper > row.bound)
             self.env.log.info(f"latency requester {requester}: {len(mine):5} transactions, {len(timed)} timed at the "
-                              f"pins, {most}, bound {'/'.join(map(str, bounds)) or 'none'}")
+                              f"pins, {most}, bound {'/'.join(map(str, bounds)) or 'none'}, largest upper limit "
+                              f"{max(row.upper for row in mine)}, {unproven} with an upper limit over the bound")
         over = [row for row in rows if row.latency is not None and row.bound is not None and row.latency > row.bound]
         if over:
             row = max(over, key=lambda item: item.latency - item.bound)
