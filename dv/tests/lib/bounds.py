@@ -245,18 +245,27 @@ def line_terms(requester, region, regions, wait, build=HN, terms=TERMS, write_da
                      terms.write_queue_wait if write_queue else 0)
 
 
+@dataclass(frozen=True)
+class Refused:
+    """A refused access has no region. We bound it as a best-effort access
+    of a private region that only its requester reaches, which covers its
+    lookup and response waits."""
+    host_mask: int
+    shareable: bool = False
+    time_critical: bool = False
+
+
 def line_bound(requester, region, table, regions=None, build=HN, terms=TERMS, write_data=True,
                write_queue=False, wait=None):
     """L(r) for a transaction on a line of region (None for a refused
-    access, which ends with the lookup and waits for nothing after it), or
-    None when the requester owns no slot. regions is the whole region table
-    the contenders are counted from, region alone when not given. wait
-    replaces W(r), as across a swap."""
+    access), or None when the requester owns no slot. regions is the whole
+    region table the contenders are counted from, region alone when not
+    given. wait replaces W(r), as across a swap."""
     wait = slot_wait(table, requester) if wait is None else wait
     if wait is None:
         return None
     if region is None:
-        return wait + terms.admission + terms.lookup + terms.response
+        region = Refused(1 << requester)
     regions = [region] if regions is None else regions
     return line_terms(requester, region, regions, wait, build, terms, write_data, write_queue).total
 
