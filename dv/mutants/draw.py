@@ -51,6 +51,7 @@ TESTS = {
     "rtl/core/slh_tracker_entry_data.sv": "test_latency_random",
     "rtl/core/slh_tracker_entry_response.sv": "test_latency_random",
     "rtl/core/slh_tracker.sv": "test_latency_random",
+    "rtl/core/slh_tracker_arb.sv": "tracker_arb_unit",
     "rtl/core/slh_snoop.sv": "test_latency_random",
     "rtl/core/slh_slc_data.sv": "memory_random",
     "rtl/core/slh_mem_port.sv": "memory_random",
