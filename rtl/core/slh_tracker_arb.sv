@@ -68,14 +68,14 @@ module slh_tracker_arb #(
   assign grant_index_o = pick_relaxed ? relaxed_index : urgent_index;
   assign grant_valid_o = pick_relaxed ? relaxed_valid : urgent_valid;
 
-  // Urgent grants in a row while best-effort work waits
+  // Urgent grants in a row while best-effort work waits, cleared by its turn
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       streak_q <= '0;
     end else if ((relaxed_req == '0) || (advance_i && pick_relaxed)) begin
       streak_q <= '0;
-    end else if (advance_i && (streak_q != StreakWidth'(TURN))) begin
-      streak_q <= streak_q + 1'b1;
+    end else begin
+      streak_q <= streak_q + StreakWidth'(advance_i);
     end
   end
 
