@@ -200,20 +200,31 @@ Contenders
 
 The waits of the urgent class depend on how many entries can make urgent
 requests, and we count them from the host masks of the time-critical
-regions. ``uE`` counts the urgent entries: the reserved entries of every
-requester in a time-critical host mask, the pool entries when any region is
-time critical (a reclaimed slot can put a time-critical transaction there),
-and in the hn build every entry that can hold a cluster read, because any
-of those can start a back-invalidation. The hn build counts these 11
-entries whatever the region table holds. ``uR`` counts the urgent snoop
-rounds: the own rounds of the entries of the first two kinds, and one
-back-invalidation round for every entry that can hold a cluster read. At the
-SLC data port every entry can make an urgent victim read, so all 16 count.
+regions. ``uE`` counts the entries that can hold urgent work: every entry
+that can hold a time-critical transaction, and in the hn build every entry
+that can hold a cluster read, because any of those can start a
+back-invalidation. The hn build counts these 11 entries (0 to 7 and the
+pool) whatever the region table holds. ``uR`` counts the urgent snoop
+rounds: one for each time-critical transaction that can be in flight at
+once, and one back-invalidation round for every entry that can hold a
+cluster read. At the SLC data port every entry can make an urgent victim
+read, so all 16 count.
+
+Which entries can hold a time-critical transaction depends on admission.
+Where a reclaimed slot can put one into the pool, those are the reserved
+entries of every requester in a time-critical host mask and the pool
+entries. Where admission keeps time-critical transactions in the reserved
+entries of their own requester and lets a cluster hold at most
+``TC_ENTRIES`` of them at once, the pool holds none and a cluster counts
+``TC_ENTRIES`` rounds. The term checks count the first way, which is never
+lower.
 
 For example, with one time-critical region whose host mask holds the four
 clusters and the engine, the hn build has ``uE`` = 12 (entries 0 to 7, 12
-and 13 to 15) and ``uR`` = 12 + 11 = 23. Without a time-critical region it
-still has ``uE`` = 11 and ``uR`` = 11 from the back-invalidations.
+and 13 to 15) either way. ``uR`` is 12 + 11 = 23 with time-critical work in
+the pool, 9 + 11 = 20 with ``TC_ENTRIES`` = 2 and 5 + 11 = 16 with
+``TC_ENTRIES`` = 1. Without a time-critical region the hn build still has
+``uE`` = 11 and ``uR`` = 11 from the back-invalidations.
 
 Waits of each class
 ~~~~~~~~~~~~~~~~~~~
@@ -492,6 +503,12 @@ requester. A cluster read alone (``S`` = 122) comes to 14 cycles less.
      - 351
      - 2403
 
+With time-critical work kept out of the pool only the round issue wait
+changes, to 22 cycles with ``TC_ENTRIES`` = 2 or 17 with ``TC_ENTRIES`` = 1.
+``S`` is set by the DRAM path, so only ``B`` moves, to 331 or 326. The
+cluster bound becomes 1979 or 1974, the engine's 2400 or 2395, and that of
+AXI ports 0 to 2 in their shareable region 6330 or 6325 (64 more for port 3).
+
 The best-effort predecessors of an AXI port are the clusters, so their
 ``H`` is taken with a cluster's response channel (``E`` = 5), while the
 port's own ``S`` uses ``E`` = 4.
@@ -583,6 +600,50 @@ of them is built.
 With all of them the first case still comes to about 610 cycles, so
 meeting 384 also needs fewer urgent contenders per resource or fewer
 shared resources on the path of a read.
+
+The waits that set ``H`` today are the two rooms. The longest hold path is
+the write into the write queue (``t + Wq + 5`` = 365), then the victim read
+before an SLC write (314). Each can leave the hold path by a change of
+structure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 54 30
+
+   * - Wait
+     - Change
+     - Estimate for the first case
+   * - ``Wq``
+     - Hand the line on once its write is granted at the queue port, and
+       serve the successor from the entry's buffer until the line is in the
+       queue, with the same compare that the victim buffer uses
+     - ``H`` 314, ``Hm`` 314, ``B`` 109, bound about 1570
+   * - ``Wv``
+     - Let the lookup fill only a clean way, or not fill, while the victim
+       buffer has no room, so no fill waits for a victim read
+     - with the row above, ``H`` 149, ``Hm`` 135, bound about 890
+
+Directed worst case
+-------------------
+
+``test_latency_worst_case`` builds the longest case for cluster 0 under the
+reset table. Cluster 0 becomes eligible one cycle after its slot 0 started
+(``W`` = 63), and its ReadUnique of L waits behind an engine clean of L that
+takes cluster 3's dirty copy to the write queue, a back-invalidation of L
+answered in the contract's last cycle, and a ReadUnique of L from each of
+clusters 1, 2 and 3. Every DRAM read takes exactly 40 cycles, every snoop is
+answered at the contract's edge and every CompAck comes after exactly 8
+cycles. ``make test`` measures 290 cycles (``MAX_LATENCY``) against a bound
+of 1968 for a read.
+
+The case reaches every term, but none of them near its figure. The chain
+ahead is admitted during our own slot wait, so ``W`` and the chain overlap
+by about 70 cycles. Each predecessor holds L for 61 cycles against ``H`` =
+365, because admissions come once per 8-cycle slot and no more than two
+releases line up in one cycle, so no wait after release comes near its
+figure. Under the slot budget the write queue drains faster than it fills,
+so ``Wq`` and ``Wv`` are never approached. Most of the gap comes from
+counting every contender at every resource at once.
 
 Across a table swap
 -------------------
