@@ -1447,6 +1447,14 @@ A head is time-critical when it hits a region whose time-critical bit is
 set and its requester is in that region's host mask. Every other head is
 best-effort, including those answered with an error.
 
+The time-critical attribute puts a region's transactions in the urgent
+class, which the tracker serves first at the port buffers, the lookup, the
+snoop round issue and the SLC data port. The latency bound depends on it
+(`Latency bound <latency.rst>`_, Arbitration after admission). Before it
+makes a best-effort region time critical, software waits until every
+transaction admitted under the old attributes has completed, as that
+section describes.
+
 The way mask limits the SLC ways a fill of that region may use. A way mask
 of 0 is legal, and such a region never allocates in the SLC. Best-effort
 regions (time critical = 0) also may not fill the ways in ``LOCKED_WAYS``.

@@ -1,31 +1,21 @@
 """Latency of every requester at the pins of the hn build, against its bound."""
 
+import random
 from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from model.encodings import (
-    FIRST_IO_REQUESTER, MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, NUM_REQUESTERS, NUM_SLOTS, SLOT_CYCLES,
-    line_of, reset_slot_owner,
-)
+from model.axi_burst import Burst
+from model.encodings import FIRST_IO_REQUESTER, MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, NUM_REQUESTERS, \
+    line_of
+from model.maint_model import MaintOp
 
+from .bounds import PORT_DECODE, line_bound, register_bound, reset_table, retire_allowance
+from .burst_traffic import BurstTraffic
+from .env import SEED_STRIDE
+from .maint import DONE, Maintenance, by_address
 from .registers import BOUND, MAX_LATENCY, OVER_COUNT
-
-# Terms of the bound in cycles (latency bound section, Terms)
-ADMISSION = 3
-SERVICE = 51
-HOLD = 63
-MAINTENANCE_HOLD = 40
-BACK_INVALIDATION = 37
-# Wp, for regions where a clean to physical storage or a partial AXI write
-# can queue a write that a later read of the line waits for
-WRITE_QUEUE_WAIT = 104
-
-# Measuring at the pins (latency bound section): the port's decode time and
-# how long an entry may stay busy after its last response beat
-PORT_DECODE = 2
-RETIRE_ALLOWANCE = 46
 
 # Measured latency (interface specification): a request on the pins in cycle
 # t is eligible in t + 4 at the earliest, or three cycles after its last
@@ -44,72 +34,32 @@ AXI_PIN_DELAY = {"read": 6, "write": 2}
 
 # Unseen delay from a request credit pulse to the next request's eligibility
 ADMISSION_SLACK = 2
-OTHER_REQUESTERS = (1 << (NUM_CLUSTERS + NUM_IO_PORTS)) - 1
 
-
-def reset_table():
-    return [reset_slot_owner(slot) for slot in range(NUM_SLOTS)]
-
-
-def slot_wait(table, requester):
-    """W(r): from one cycle after the start of an owned slot to the start of
-    the next, over the longest gap, wrapping."""
-    owned = [slot for slot, owner in enumerate(table) if owner == requester]
-    if not owned:
-        return None
-    gaps = [(owned[(index + 1) % len(owned)] - slot) % NUM_SLOTS or NUM_SLOTS for index, slot in enumerate(owned)]
-    return SLOT_CYCLES * max(gaps) - 1
-
-
-def region_terms(requester, region, write_queue=False):
-    """P(r) * H + Hm + B, and Wp where asked, for a line of one region. No
-    other maintenance operation can be ahead of one of the engine's own."""
-    others = bin(region.host_mask & OTHER_REQUESTERS & ~(1 << requester)).count("1")
-    terms = others * HOLD + (WRITE_QUEUE_WAIT if write_queue else 0)
-    if (region.host_mask >> MAINT_REQUESTER) & 1 and requester != MAINT_REQUESTER:
-        terms += MAINTENANCE_HOLD
-    if region.shareable:
-        terms += BACK_INVALIDATION
-    return terms
-
-
-def service(requester):
-    """S, or for the engine its own line operation."""
-    return MAINTENANCE_HOLD if requester == MAINT_REQUESTER else SERVICE
-
-
-def line_bound(requester, region, table, write_queue=False):
-    """L(r) for a transaction on a line of region, or None when the
-    requester owns no slot."""
-    wait = slot_wait(table, requester)
-    if wait is None:
-        return None
-    terms = region_terms(requester, region, write_queue) if region is not None else 0
-    return wait + ADMISSION + terms + service(requester)
-
-
-def register_bound(requester, regions, table, write_queue_regions=()):
-    """BOUND[r] as software programs it: the worst region the requester can reach."""
-    wait = slot_wait(table, requester)
-    if wait is None:
-        return None
-    reachable = [(index, region) for index, region in enumerate(regions)
-                 if region.enable and (region.host_mask >> requester) & 1]
-    terms = max((region_terms(requester, region, index in write_queue_regions) for index, region in reachable),
-                default=0)
-    return wait + ADMISSION + terms + service(requester)
+# Saturating AXI load: 16 bursts in flight on every port, of one to five
+# lines, no longer, so that a port still turns over its bursts
+SATURATING_BURSTS = 16
+SATURATING_KINDS = [("incr", 70), ("wrap", 20), ("fixed", 10)]
 
 
 @dataclass
 class Access:
-    """One AXI transaction seen at the pins."""
+    """One line piece of an AXI burst seen at the pins. seen_end is False
+    for a write piece answered by a later piece's B, whose own end the pins
+    do not show."""
     kind: str
     ident: int
     line: int
     sequence: int
     address_cycle: int
+    beats: int = 4
+    first: bool = True
     complete_cycle: int = None
     end_cycle: int = None
+    seen_end: bool = True
+    beats_seen: int = 0
+
+    def pin_delay(self):
+        return 2 + self.beats if self.kind == "read" else AXI_PIN_DELAY["write"]
 
 
 @dataclass
@@ -129,10 +79,12 @@ class Measured:
 
 class AxiPins:
     """AW, W, B, AR and R handshakes of one hn AXI port, sampled at the
-    falling edge in the cycle numbering of the cluster agents."""
+    falling edge in the cycle numbering of the cluster agents. Every burst
+    is cut into its line pieces."""
 
-    NAMES = ("awvalid", "awready", "awid", "awaddr", "wvalid", "wready", "wlast", "bvalid", "bready", "bid",
-             "arvalid", "arready", "arid", "araddr", "rvalid", "rready", "rlast", "rid")
+    NAMES = ("awvalid", "awready", "awid", "awaddr", "awlen", "awsize", "awburst", "wvalid", "wready", "bvalid",
+             "bready", "bid", "arvalid", "arready", "arid", "araddr", "arlen", "arsize", "arburst", "rvalid",
+             "rready", "rid")
 
     def __init__(self, env, port):
         self.env = env
@@ -143,41 +95,80 @@ class AxiPins:
 
     def reset_state(self):
         self.waiting_data = []
-        self.early_data = []
+        self.beat_cycles = []
         self.open = {"read": {}, "write": {}}
 
     def value(self, name):
         return int(self.handles[name].value)
 
+    def burst(self, kind, cycle, sequence):
+        value = self.value
+        prefix = "aw" if kind == "write" else "ar"
+        burst = Burst(value(prefix + "addr"), value(prefix + "len") + 1, value(prefix + "size"),
+                      value(prefix + "burst"))
+        ident = value(prefix + "id")
+        pieces = [Access(kind, ident, line, sequence, cycle, count, index == 0)
+                  for index, (line, _, count) in enumerate(burst.pieces())]
+        self.accesses.extend(pieces)
+        self.open[kind].setdefault(ident, []).append(pieces)
+        return pieces
+
     def sample(self, cycle, sequence):
         value = self.value
         if value("awvalid") and value("awready"):
-            access = Access("write", value("awid"), line_of(value("awaddr")), sequence, cycle)
-            self.accesses.append(access)
-            self.open["write"].setdefault(access.ident, []).append(access)
-            if self.early_data:
-                access.complete_cycle = max(cycle, self.early_data.pop(0))
-            else:
-                self.waiting_data.append(access)
-        if value("wvalid") and value("wready") and value("wlast"):
-            if self.waiting_data:
-                self.waiting_data.pop(0).complete_cycle = cycle
-            else:
-                self.early_data.append(cycle)
+            self.waiting_data.append([cycle, self.burst("write", cycle, sequence), 0])
+        if value("wvalid") and value("wready"):
+            self.beat_cycles.append(cycle)
+        self.match_data()
         if value("arvalid") and value("arready"):
-            access = Access("read", value("arid"), line_of(value("araddr")), sequence, cycle, cycle)
-            self.accesses.append(access)
-            self.open["read"].setdefault(access.ident, []).append(access)
+            for piece in self.burst("read", cycle, sequence):
+                piece.complete_cycle = cycle
         if value("bvalid") and value("bready"):
-            self.finish("write", value("bid"), cycle)
-        if value("rvalid") and value("rready") and value("rlast"):
-            self.finish("read", value("rid"), cycle)
+            pieces = self.finish("write", value("bid"))
+            for piece in pieces:
+                piece.end_cycle = cycle
+                piece.seen_end = piece is pieces[-1]
+        if value("rvalid") and value("rready"):
+            self.read_beat(value("rid"), cycle)
 
-    def finish(self, kind, ident, cycle):
+    def match_data(self):
+        """W beats go to the oldest write burst in order, and may come before
+        its AW. A piece is complete with its last beat, not before its AW."""
+        while self.waiting_data and self.beat_cycles:
+            entry = self.waiting_data[0]
+            address_cycle, pieces, taken = entry
+            taken += 1
+            beat_cycle = self.beat_cycles.pop(0)
+            counted = 0
+            for piece in pieces:
+                counted += piece.beats
+                if counted == taken:
+                    piece.complete_cycle = max(address_cycle, beat_cycle)
+                if counted >= taken:
+                    break
+            entry[2] = taken
+            if taken == sum(piece.beats for piece in pieces):
+                self.waiting_data.pop(0)
+
+    def finish(self, kind, ident):
         queue = self.open[kind].get(ident)
         if not queue:
             self.env.fail(f"io{self.port}: {kind} response with ID {ident} and nothing outstanding on it")
-        queue.pop(0).end_cycle = cycle
+        return queue.pop(0)
+
+    def read_beat(self, ident, cycle):
+        queue = self.open["read"].get(ident)
+        if not queue:
+            self.env.fail(f"io{self.port}: R beat with ID {ident} and nothing outstanding on it")
+        pieces = queue[0]
+        for piece in pieces:
+            if piece.end_cycle is None:
+                piece.beats_seen += 1
+                if piece.beats_seen == piece.beats:
+                    piece.end_cycle = cycle
+                break
+        if pieces[-1].end_cycle is not None:
+            queue.pop(0)
 
 
 class ClusterPins:
@@ -218,6 +209,7 @@ class LatencyChecker:
         self.ports = [AxiPins(env, port) for port in range(NUM_IO_PORTS)]
         self.clusters = [ClusterPins(env, cluster) for cluster in range(NUM_CLUSTERS)]
         env.request_listeners.append(self.request_sent)
+        self.engine = []
         self.sequence = 0
         self.since = 0
         self.running = True
@@ -248,11 +240,16 @@ class LatencyChecker:
         """Measure only transactions that end from now on."""
         self.since = self.env.cycle
 
-    def bound_of(self, requester, line):
+    def bound_of(self, requester, line, write_data=True):
+        regions = self.env.model.regions
         index, region = self.env.model.region_for(line)
         if region is None or not (region.host_mask >> requester) & 1:
-            return line_bound(requester, None, self.table)
-        return line_bound(requester, region, self.table, index in self.write_queue_regions)
+            return line_bound(requester, None, self.table, regions)
+        return line_bound(requester, region, self.table, regions, write_data=write_data,
+                          write_queue=index in self.write_queue_regions)
+
+    def retire_allowance(self, requester):
+        return retire_allowance(requester, self.env.model.regions)
 
     def cluster_rows(self, since):
         """The monitor counts from eligibility to one cycle before the last
@@ -260,10 +257,13 @@ class LatencyChecker:
         request on the pins in cycle t, or t_d + 2 for its last write data
         beat, which gives the upper limit. For the pin latency we also wait for the
         credits, for the older request to leave the port, and for one of the
-        two reserved entries, which an entry frees at most 46 cycles after
-        its last response beat."""
+        two reserved entries, which an entry frees at most R cycles after its
+        last response beat. A transaction is eligible by the time its own
+        request credit comes back, because that marks its admission, so the
+        earlier of the two starts is taken."""
         rows = []
         for cluster in self.clusters:
+            retire = self.retire_allowance(cluster.cluster)
             ends = []
             for index, txn in enumerate(cluster.requests):
                 if txn.end_cycle is None or txn.reset or txn.cancelled:
@@ -278,59 +278,81 @@ class LatencyChecker:
                     older = cluster.admitted(index - 1)
                     start = max(start, older + 1) if older is not None else None
                 if len(ends) >= 2 and start is not None:
-                    start = max(start, sorted(ends)[-2] + RETIRE_ALLOWANCE)
+                    start = max(start, sorted(ends)[-2] + retire)
+                admitted = cluster.admitted(index)
+                if admitted is not None:
+                    start = admitted if start is None else min(start, admitted)
                 ends.append(txn.end_cycle)
                 end = txn.end_cycle - PIN_DELAY
                 if txn.end_cycle < since:
                     continue
                 latency = end - start if start is not None and start <= end else None
+                bound = self.bound_of(cluster.cluster, txn.line, txn.data_done_cycle is not None)
                 rows.append(Measured(cluster.cluster, f"{txn.opcode.name} of {txn.line:#x}", txn.line, latency,
-                                     end - earliest, self.bound_of(cluster.cluster, txn.line), txn.end_cycle))
+                                     end - earliest, bound, txn.end_cycle))
         return rows
 
     def axi_rows(self, since):
-        """Start at the latest of complete plus the port's decode, and 46
-        cycles after the last response of every earlier transaction of the
-        port (earlier in address order or complete earlier)."""
+        """Start at the latest of complete plus the port's decode, and R
+        cycles after the last response of every earlier piece of the port
+        (earlier in address order or complete earlier). A write piece whose
+        end the pins do not show gets only the upper limit, from its own last
+        W beat to the B of its burst."""
         rows = []
         for port in self.ports:
             requester = FIRST_IO_REQUESTER + port.port
+            retire = self.retire_allowance(requester)
             done = [access for access in port.accesses if access.end_cycle is not None
                     and access.complete_cycle is not None]
             latest_end = None
             for access in sorted(done, key=lambda item: (item.complete_cycle, item.sequence)):
                 start = access.complete_cycle + PORT_DECODE
                 if latest_end is not None:
-                    start = max(start, latest_end + RETIRE_ALLOWANCE)
+                    start = max(start, latest_end + retire)
                 latest_end = access.end_cycle if latest_end is None else max(latest_end, access.end_cycle)
                 if access.end_cycle < since:
                     continue
-                upper = access.end_cycle - AXI_PIN_DELAY[access.kind] - (access.complete_cycle + AXI_ELIGIBLE[access.kind])
-                latency = access.end_cycle - start if start <= access.end_cycle else None
+                upper = access.end_cycle - access.pin_delay() - (access.complete_cycle + AXI_ELIGIBLE[access.kind])
+                latency = access.end_cycle - start if access.seen_end and start <= access.end_cycle else None
                 rows.append(Measured(requester, f"{access.kind} ID {access.ident} of {access.line:#x}", access.line,
-                                     latency, upper, self.bound_of(requester, access.line), access.end_cycle))
+                                     latency, upper, self.bound_of(requester, access.line, access.kind == "write"),
+                                     access.end_cycle))
         return rows
 
     def rows(self, since=None):
         since = self.since if since is None else since
-        return self.cluster_rows(since) + self.axi_rows(since)
+        engine = [row for row in self.engine if row.end_cycle >= since]
+        return self.cluster_rows(since) + self.axi_rows(since) + engine
+
+    def engine_command(self, what, line, cycles, end_cycle):
+        """A one-line engine command from its start write to the rise of
+        irq_o. It holds the whole line operation, so its length is the upper
+        limit and, taken as the latency, errs on the safe side."""
+        self.engine.append(Measured(MAINT_REQUESTER, what, line, cycles, cycles,
+                                    self.bound_of(MAINT_REQUESTER, line), end_cycle))
 
     def check(self, minimum=1, requesters=range(NUM_CLUSTERS + NUM_IO_PORTS)):
-        """Fail on any transaction over its bound, or on one of requesters
-        with fewer than minimum transactions. Returns {requester: (count,
-        worst, bound)} and logs it."""
-        rows = [row for row in self.rows() if row.latency is not None]
+        """Fail on any transaction whose pin latency is over its bound, or on
+        one of requesters with fewer than minimum transactions seen. A busy
+        requester has few transactions with a pin latency, because a start
+        must wait out the retire allowance, and the rest are checked through
+        MAX_LATENCY. Returns {requester: (count, worst, bounds)} and logs it."""
+        rows = self.rows()
         summary = {}
         for requester in requesters:
             mine = [row for row in rows if row.requester == requester]
             if len(mine) < minimum:
-                self.env.fail(f"requester {requester}: only {len(mine)} transactions measured")
-            worst = max(mine, key=lambda row: row.latency)
+                self.env.fail(f"requester {requester}: only {len(mine)} transactions seen")
+            timed = [row for row in mine if row.latency is not None]
+            worst = max(timed, key=lambda row: row.latency, default=None)
             bounds = sorted({row.bound for row in mine if row.bound is not None})
-            summary[requester] = (len(mine), worst.latency, bounds)
-            self.env.log.info(f"latency requester {requester}: {len(mine):5} transactions, maximum {worst.latency} "
-                              f"cycles ({worst.what}), bound {'/'.join(map(str, bounds)) or 'none'}")
-        over = [row for row in rows if row.bound is not None and row.latency > row.bound]
+            summary[requester] = (len(mine), worst.latency if worst else None, bounds)
+            most = f"maximum {worst.latency} cycles ({worst.what})" if worst else "no pin latency"
+            unproven = sum(1 for row in mine if row.bound is not None and row.upper > row.bound)
+            self.env.log.info(f"latency requester {requester}: {len(mine):5} transactions, {len(timed)} timed at the "
+                              f"pins, {most}, bound {'/'.join(map(str, bounds)) or 'none'}, largest upper limit "
+                              f"{max(row.upper for row in mine)}, {unproven} with an upper limit over the bound")
+        over = [row for row in rows if row.latency is not None and row.bound is not None and row.latency > row.bound]
         if over:
             row = max(over, key=lambda item: item.latency - item.bound)
             self.env.fail(f"{len(over)} transactions over their bound, worst requester {row.requester} "
@@ -340,7 +362,7 @@ class LatencyChecker:
     async def program_bounds(self, regions, requesters=range(NUM_REQUESTERS)):
         regs = self.env.regs
         for requester in requesters:
-            bound = register_bound(requester, regions, self.table, self.write_queue_regions)
+            bound = register_bound(requester, regions, self.table, write_queue_regions=self.write_queue_regions)
             await regs.write(BOUND + 0x10 * requester, bound or 0)
 
     async def check_monitors(self):
@@ -353,7 +375,7 @@ class LatencyChecker:
         MAX_LATENCY, or from reset."""
         regs = self.env.regs
         rows = self.rows()
-        for requester in range(NUM_CLUSTERS + NUM_IO_PORTS):
+        for requester in range(NUM_REQUESTERS):
             mine = [row for row in rows if row.requester == requester]
             if not mine:
                 continue
@@ -371,3 +393,41 @@ class LatencyChecker:
             if over:
                 self.env.fail(f"OVER_COUNT[{requester}] is {over} below a bound of "
                               f"{await regs.read(BOUND + 0x10 * requester)}")
+
+
+class EngineLoad:
+    """One-line engine commands on a set of lines, back to back with random
+    gaps, each recorded in the checker."""
+
+    def __init__(self, env, checker, lines, seed, ops=(MaintOp.CLEAN_POC, MaintOp.CLEAN_INVALID), gap=(0, 200)):
+        self.env = env
+        self.checker = checker
+        self.lines = list(lines)
+        self.rng = random.Random(seed + SEED_STRIDE * env.seed_offset)
+        self.ops = ops
+        self.gap = gap
+        self.maint = Maintenance(env)
+        self.done = 0
+
+    async def run(self, until):
+        env, maint = self.env, self.maint
+        await maint.enable_done_irq()
+        while env.cycle < until:
+            line = self.rng.choice(self.lines)
+            op = self.rng.choice(self.ops)
+            await maint.start(by_address(op, line, line))
+            cycles = await maint.wait_done(limit=20_000)
+            status = await maint.status()
+            if status != DONE:
+                env.fail(f"engine {op.name} of {line:#x} ended with status {status:#x}")
+            self.checker.engine_command(f"{op.name} of {line:#x}", line, cycles, maint.watch.cycle)
+            self.done += 1
+            await env.cycles(self.rng.randint(*self.gap))
+
+
+def saturate(env, drivers, lines, seed, until, workers=SATURATING_BURSTS, cluster_lines=(), kinds=SATURATING_KINDS):
+    """Every AXI port keeps workers bursts in flight, one after another with
+    no gap, over its own lines. Returns the traffic and its tasks."""
+    traffic = [BurstTraffic(env, drivers[port], [(lines[port], 1)], seed + port, workers=workers, kinds=kinds,
+                            cluster_lines=cluster_lines) for port in range(len(drivers))]
+    return traffic, [cocotb.start_soon(agent.run(until)) for agent in traffic]
