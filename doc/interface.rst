@@ -1171,19 +1171,50 @@ Every R beat carries the whole 16-byte chunk of its line that holds the
 beat's address, taken from the line as its piece read it. The lanes that
 the beat does not address carry the other bytes of that chunk. The port
 sends the beats of one piece back to back, apart from R backpressure, and
-interleaves beats of different bursts only between pieces. It has four read
-line buffers, and a read piece is offered for admission only with one of
-them reserved.
+interleaves beats of different bursts only between pieces. When several
+bursts have a piece ready for R, they take turns round-robin, one piece
+each.
+
+The port has four read line buffers, and a read piece is offered for
+admission only with one of them reserved. A buffer is free again after the
+last R beat of its piece. In the hn build a port can hold four tracker
+entries (its own and the pool of three), so every entry can carry a read.
+In the pool build a port can hold eight (its own and the pool of seven),
+but at most four of its read pieces are in the tracker at once, and the
+other entries can only carry its writes. We keep four because the bounds
+count only the port's own entry and a long burst cannot hold the buffers
+against other bursts (see below). Four more buffers in each of the eight
+pool ports would add 2 KiB of registers for throughput that only
+reclaimed slots could use.
 
 Admission and order
 ~~~~~~~~~~~~~~~~~~~
 
-Read pieces enter admission in AR order, burst after burst, and write pieces
-in the order they become complete, which is AW order. When both directions
-have a piece ready, the port alternates between them. A piece waits in the
-port while the port already has a piece of the same line in the tracker,
-from its offer to its response. The pieces behind it in the same direction
-wait as well, but the other direction goes on.
+The port offers one piece at a time to admission, and its bursts take turns
+for that offer round-robin, one piece per turn. The contenders are:
+
+* every read burst that still has pieces to offer and whose older read
+  bursts of the same ID have offered all their pieces
+* the write burst whose next piece is complete, in AW order, because W beats
+  come in AW order and so write pieces complete in that order
+
+The turn goes to the next contender after the burst that was served last,
+in the order of the port's 16 burst places. A piece that wins its turn but
+cannot be offered yet, because the port already has a piece of the same
+line in the tracker, because no read buffer is free or because the offer
+register is still full, keeps its turn until it can go. The port holds
+that piece back from its offer to its response. It does not skip to
+another burst, so the order of turns does not depend on the lines.
+
+Between two pieces of one burst, every other burst of the port offers at
+most one piece. A long burst therefore streams through admission while the
+other bursts keep moving, whatever their IDs. For example, with a 64-piece
+INCR read of ID 1 outstanding and a one-line read of ID 2 arriving, the
+one-line read is offered as soon as the piece already on offer has been
+admitted. Pieces of different
+bursts of one ID never interleave in the offer, because a younger read of
+that ID waits until the older one has offered its last piece, and a
+younger write follows in AW order anyway.
 
 A transaction is snoopable when ``AxUSER[0]`` and ``AxCACHE[1]`` are both
 set and its region is shareable. In the pool build nothing is snoopable.
@@ -1289,9 +1320,9 @@ Latency of bursts
 Latency is stated per piece and per burst. The latency monitors count each
 piece as one transaction of the port, from its eligibility to its last
 response beat leaving the home, which is its tracker response or the fourth
-read data beat into the port. `Latency bound <latency.rst>`_ gives the bound
-of one piece and of a burst of N pieces, which holds when the master keeps
-its W beats coming and takes R and B without a stall.
+read data beat into the port. `Latency bound <latency.rst>`_ (AXI bursts)
+gives the bound of one piece and of a burst of N pieces, and the figures that
+bound a burst from the pins.
 
 DRAM master
 -----------

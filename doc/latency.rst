@@ -372,27 +372,79 @@ AXI bursts
 An AXI port sends each burst to the tracker as pieces, one per run of beats
 in one line, and every bound above is the bound of one piece. The monitors
 count pieces too, so ``MAX_LATENCY`` and ``OVER_COUNT`` of an AXI port are
-per piece. A burst of ``N`` pieces is bounded by chaining its pieces. The
-next piece is eligible at most 46 cycles (the retire allowance in
-`Measuring at the pins`_) after the last response beat of the one before,
-because that is when the port's reserved entry is free again. With the
-other direction of the port idle, the last response beat of the burst comes
-at most
+per piece. A burst of ``N`` pieces is bounded by counting the pieces the
+port offers while the burst is in progress.
+
+We call the time from the eligibility of one piece of the port to the
+eligibility of the next piece the port offers a turn. A turn takes at most
 
 .. code-block:: text
 
-   T(N) = N * L(r) + (N - 1) * 46
+   U(r) = L(r) + max(46, D)
+   D    = 4 * (m + 1) + 2
 
-cycles after its first piece became eligible. While the port also has
-pieces of the other direction to offer, it alternates, so up to ``N - 1``
-pieces of that direction can come between ours and the bound is
-``T(2N - 1)``. For a read, the R beats of the last piece follow at one per
-cycle when the master keeps ``io_r_ready_i`` high.
+cycles. The piece is answered within ``L(r)``. The port's own entry is
+free again at most 46 cycles after that (the retire allowance in
+`Measuring at the pins`_), and the next piece is already in the offer
+register. A next read piece may also wait for a read buffer. Every piece
+the port has in the tracker has been answered by then, so the R channel
+frees all four buffers within ``D`` cycles, where ``m`` is the largest
+number of beats in one piece of the port's outstanding bursts (4 for
+16-byte beats, 64 for 1-byte beats). A next write piece may wait for its
+W beats, which take at most ``m + 2`` cycles once a write buffer is free.
+With 16-byte beats ``D`` is 22, so ``U(r) = L(r) + 46``.
 
-For example, AXI port 0 in a private region has ``L`` = 157. A 256-beat
-INCR read of 16-byte beats is 64 pieces, so its last line reaches the port
-at most 64 x 157 + 63 x 46 = 12,946 cycles after its first piece became
-eligible, and its four R beats follow at one per cycle.
+The port takes turns round-robin over its bursts (interface
+specification, Admission and order), so between two pieces of a burst
+every other burst offers at most one piece. Let ``K`` be the number of
+other bursts of the port, reads and writes, that are outstanding at some
+time while ours is, at most 15. The last response beat of the burst
+leaves the home at most
+
+.. code-block:: text
+
+   T(N) = (N - 1) * (K + 1) * U(r) + L(r)
+
+cycles after its first piece became eligible. With ``K`` = 0 this is
+``N * L(r) + (N - 1) * 46`` for 16-byte beats. A burst of one piece has
+``T(1) = L(r)`` whatever else the port is doing.
+
+Before its first piece a burst waits for the turns of the other bursts.
+When a read burst's AR handshake is in cycle ``t`` and no older read of its
+ID is outstanding, its first piece is eligible by cycle
+``t + 3 + (K + 1) * U(r)``. When the last W beat of a write burst's first
+piece is accepted in cycle ``t_w`` and no older write is outstanding on the
+port, its first piece is eligible by cycle ``t_w + 2 + (K + 1) * U(r)``. A younger burst of the same ID and direction starts its
+first piece only after the older one has offered its last.
+
+A verifier can bound a whole burst from the pins with these figures. With
+``io_r_ready_i`` and ``io_b_ready_i`` held high and every W beat given in
+the cycle the port can take it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Burst
+     - Latest last response on the pins
+   * - Read, AR handshake in cycle ``t``
+     - ``t + 3 + (K + 1) * U(r) + T(N) + 2 + 3 * (m + 1) + n``, where ``n``
+       is the number of beats of its last piece. The ``3 * (m + 1)`` cycles
+       are the R beats of up to three buffered pieces of other bursts that
+       can go first.
+   * - Write, last W beat of its first piece in cycle ``t_w``
+     - B in cycle ``t_w + 2 + (K + 1) * U(r) + T(N) + 2 + K``. The last ``K``
+       cycles are the B responses of other bursts that can go first.
+
+For example, AXI port 0 in a private region has ``L`` = 157 and ``U`` =
+203 with 16-byte beats. A 256-beat INCR read of 16-byte beats is 64
+pieces. Alone on the port (``K`` = 0) its last line reaches the port at
+most 63 x 203 + 157 = 12,946 cycles after its first piece became eligible,
+and with one other burst outstanding (``K`` = 1) at most 2 x 63 x 203 + 157
+= 25,735 cycles. A one-line read of another ID that arrives behind it sees
+``K`` = 1 and ``T(1)`` = 157, so its last R beat is on the pins at most 3 +
+2 x 203 + 157 + 2 + 15 + 4 = 587 cycles after its AR handshake, instead of
+waiting for the 64 pieces.
 
 Measuring at the pins
 ---------------------
