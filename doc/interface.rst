@@ -1253,7 +1253,11 @@ itself.
 Responses keep AXI order within an ID. The R beats of the bursts of one ID
 come in AR order and their B responses in AW order. Different IDs may
 complete in any order, and reads and writes are not ordered against each
-other. A write piece is answered once its line is in the SLC or in the
+other. Two reads of different IDs that are outstanding at the same time
+are not ordered even on one line. The older one can see an older version
+of the line and still complete after the younger one. A read is ordered
+after an earlier read of the port only when both have the same ID or its
+AR handshake comes after the last R beat of the earlier one. A write piece is answered once its line is in the SLC or in the
 memory write queue, so a later DRAM write error is reported through
 ``IRQ_STATUS[2]`` and the log, not on B. AxLOCK, AxPROT and AxQOS are
 ignored, so an exclusive access is done as a normal one and answered OKAY.

@@ -398,7 +398,7 @@ The port takes turns round-robin over its bursts (interface
 specification, Admission and order), so between two pieces of a burst
 every other burst offers at most one piece. Let ``K`` be the number of
 other bursts of the port, reads and writes, that are outstanding at some
-time while ours is, at most 15. The last response beat of the burst
+time while ours is, at most 15. The last response beat of a read burst
 leaves the home at most
 
 .. code-block:: text
@@ -406,8 +406,16 @@ leaves the home at most
    T(N) = (N - 1) * (K + 1) * U(r) + L(r)
 
 cycles after its first piece became eligible. With ``K`` = 0 this is
-``N * L(r) + (N - 1) * 46`` for 16-byte beats. A burst of one piece has
-``T(1) = L(r)`` whatever else the port is doing.
+``N * L(r) + (N - 1) * 46`` for 16-byte beats. A write burst can lose one
+more turn per piece, because a turn that comes while its next piece is
+still taking its W beats passes to the next burst. Its bound is
+
+.. code-block:: text
+
+   T(N) = (N - 1) * (K + 2) * U(r) + L(r)
+
+when the master gives every W beat as soon as the port takes it. A burst
+of one piece has ``T(1) = L(r)`` whatever else the port is doing.
 
 Before its first piece a burst waits for the turns of the other bursts.
 When a read burst's AR handshake is in cycle ``t`` and no older read of its
