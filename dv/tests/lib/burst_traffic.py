@@ -45,6 +45,8 @@ class BurstTraffic:
         self.stopped = False
         if not hasattr(env, "burst_writes"):
             env.burst_writes = set()
+        if not hasattr(env, "read_floor"):
+            env.read_floor = {}
 
     async def run(self, until):
         tasks = [cocotb.start_soon(self.worker(until)) for _ in range(self.workers)]
@@ -95,7 +97,7 @@ class BurstTraffic:
     def expected(self, line):
         return AxiResp(self.env.model.io_check(self.index, line)[0])
 
-    async def write(self, burst, cache, user):
+    async def write(self, burst, cache, user, ident=None):
         env = self.env
         beats = fill_beats(burst, self.rng.getrandbits(32), random_strobes(self.rng, burst))
         pieces = line_pieces(burst, beats)
@@ -106,7 +108,7 @@ class BurstTraffic:
         env.burst_writes.update(lines)
         for line, data, strobe in landing:
             env.scoreboard.io_write_begin(self.name, line, data, strobe)
-        ident = self.rng.randrange(self.ids)
+        ident = self.rng.randrange(self.ids) if ident is None else ident
         record = None
         try:
             record = await self.driver.write(burst, beats, ident, cache, user, **self.sideband())
@@ -125,11 +127,16 @@ class BurstTraffic:
             env.scoreboard.io_write_end(line)
         return True
 
-    async def read(self, burst, cache, user):
+    async def read(self, burst, cache, user, ident=None):
+        """Reads of one ID are ordered, and so is a read after one of another
+        ID that ended before it started. Reads of different IDs outstanding
+        together are not, even on one line, so each ID is its own observer
+        and the versions that ended reads saw give the floor."""
         env = self.env
-        since = {line: len(env.scoreboard.versions(line)) - 1 for line in burst.lines()}
+        seen = env.read_floor.setdefault((self.name, env.reset_count), {})
+        since = {line: max(len(env.scoreboard.versions(line)) - 1, seen.get(line, 0)) for line in burst.lines()}
         responses = {line: self.expected(line) for line in burst.lines()}
-        ident = self.rng.randrange(self.ids)
+        ident = self.rng.randrange(self.ids) if ident is None else ident
         record = await self.driver.read(burst, ident, cache, user, **self.sideband())
         if record.cut:
             return False
@@ -140,7 +147,8 @@ class BurstTraffic:
         self.responses[burst_response(list(responses.values()))] += 1
         for line, offset, data in piece_reads(env, record):
             if responses[line] == AxiResp.OKAY:
-                env.scoreboard.read_part(self.name, line, offset, data, since=since[line])
+                version = env.scoreboard.read_part(f"{self.name} ID {ident}", line, offset, data, since=since[line])
+                seen[line] = max(seen.get(line, 0), version)
         return True
 
 
