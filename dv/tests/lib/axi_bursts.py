@@ -2,6 +2,7 @@
 
 import random
 from collections import defaultdict, deque
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import Event, FallingEdge, Lock, RisingEdge
@@ -9,11 +10,14 @@ from cocotbext.axi.axi_master import AxiReadRespCmd, AxiWriteRespCmd
 
 from model.axi_burst import FIXED, INCR, PAGE_BYTES, WRAP, Burst, beat_data, burst_byte_count, line_pieces, \
     model_read_burst, model_write_burst
-from model.encodings import BEAT_BYTES, LINE_BYTES, AxiResp, address_of, merge
+from model.encodings import BEAT_BYTES, LINE_BYTES, MAINT_REQUESTER, NUM_SLOTS, AxiResp, address_of, merge
 
+from .latency import ADMISSION, HOLD, MAINTENANCE_HOLD, OTHER_REQUESTERS, RETIRE_ALLOWANCE, SERVICE, \
+    WRITE_QUEUE_WAIT, line_bound, reset_table, slot_wait
 from .registers import STATUS, STATUS_INIT_DONE
 
 PROT = 0b010
+POOL_PORTS = 8
 SNOOPABLE = (0b0011, 1)
 NON_SNOOPABLE = (0b0011, 0)
 
@@ -315,14 +319,14 @@ def check_beat_responses(env, record, expected):
         env.fail(f"{record}: beat {index} answered {seen[index]}, expected {want[index]} (all beats {seen})")
 
 
-def check_read_with_model(env, record, expected):
+def check_read_with_model(env, record, expected, consecutive=True):
     """Exact check of a read served alone: every beat's response and data.
     With R never paused, the beats of a piece come on consecutive cycles."""
     check_beat_responses(env, record, expected.beat_responses)
     for index, ((data, _), want) in enumerate(zip(record.beats, expected.beat_data)):
         if data != want:
             env.fail(f"{record}: beat {index} carried {data.hex()}, expected {want.hex()}")
-    if expected.fault:
+    if expected.fault or not consecutive:
         return
     for line, first, count in record.burst.pieces():
         cycles = record.beat_cycles[first:first + count]
@@ -520,3 +524,358 @@ async def reset_mid_bursts(env, drivers, program, regions, lines, seed):
             written += burst.lines()
     env.log.info(f"reset cut {len(cut)} of {len(streams)} long bursts")
     return written
+
+
+# Bursts at the pins and their bounds
+
+class PinBurst:
+    """One burst as the handshakes at the pins show it."""
+
+    def __init__(self, kind, ident, burst, start):
+        self.kind = kind
+        self.ident = ident
+        self.burst = burst
+        self.start = start
+        self.w_cycles = []
+        self.beats = 0
+        self.end = None
+
+    def __str__(self):
+        return f"{self.kind} ID {self.ident}, {self.burst}, address in cycle {self.start}"
+
+    def overlaps(self, other):
+        return other.start <= (self.end if self.end is not None else other.start) and \
+            (other.end is None or other.end >= self.start)
+
+
+class PortWatch:
+    """AW, W, B, AR and R handshakes of one AXI port, sampled at the falling
+    edge, with the number of bursts outstanding. W beats belong to the
+    accepted AWs in AW order, and one taken before its AW is an error."""
+
+    def __init__(self, env, port):
+        self.env = env
+        self.port = port
+        self.name = f"io{port}"
+        names = ("awvalid", "awready", "awid", "awaddr", "awlen", "awsize", "awburst", "wvalid", "wready", "wlast",
+                 "bvalid", "bready", "bid", "arvalid", "arready", "arid", "araddr", "arlen", "arsize", "arburst",
+                 "rvalid", "rready", "rlast", "rid")
+        self.handles = {name: getattr(env.dut, f"io{port}_{name}") for name in names}
+        self.bursts = []
+        self.peak = 0
+        self.clear()
+        self.task = cocotb.start_soon(self.loop())
+
+    def clear(self):
+        self.open = {"read": defaultdict(deque), "write": defaultdict(deque)}
+        self.needing_data = deque()
+        self.outstanding = 0
+
+    def stop(self):
+        self.task.cancel()
+
+    def value(self, name):
+        return int(self.handles[name].value)
+
+    def address(self, prefix, cycle):
+        value = self.value
+        burst = Burst(value(f"{prefix}addr"), value(f"{prefix}len") + 1, value(f"{prefix}size"),
+                      value(f"{prefix}burst"))
+        kind = "read" if prefix == "ar" else "write"
+        record = PinBurst(kind, value(f"{prefix}id"), burst, cycle)
+        self.bursts.append(record)
+        self.open[kind][record.ident].append(record)
+        return record
+
+    def finish(self, kind, ident, cycle):
+        queue = self.open[kind].get(ident)
+        if not queue:
+            self.env.fail(f"{self.name}: {kind} response on ID {ident} with nothing outstanding on it")
+        record = queue.popleft()
+        record.end = cycle
+        self.outstanding -= 1
+
+    async def loop(self):
+        env = self.env
+        while True:
+            await FallingEdge(env.clock)
+            if not int(env.dut.rst_ni.value):
+                self.clear()
+                continue
+            value = self.value
+            cycle = env.cycle
+            if value("bvalid") and value("bready"):
+                self.finish("write", value("bid"), cycle)
+            if value("rvalid") and value("rready"):
+                queue = self.open["read"].get(value("rid"))
+                if not queue:
+                    env.fail(f"{self.name}: R beat on ID {value('rid')} with no read outstanding on it")
+                queue[0].beats += 1
+                if value("rlast"):
+                    self.finish("read", value("rid"), cycle)
+            if value("awvalid") and value("awready"):
+                self.needing_data.append(self.address("aw", cycle))
+                self.outstanding += 1
+            if value("arvalid") and value("arready"):
+                self.address("ar", cycle)
+                self.outstanding += 1
+            self.peak = max(self.peak, self.outstanding)
+            if value("wvalid") and value("wready"):
+                if not self.needing_data:
+                    env.fail(f"{self.name} took a W beat before the AW of its burst")
+                record = self.needing_data[0]
+                record.w_cycles.append(cycle)
+                if len(record.w_cycles) == record.burst.beats:
+                    self.needing_data.popleft()
+
+
+def piece_bound(env, requester, line, partial_writes=False, pool=False):
+    """L(r) of one piece on line: slot wait, admission, every other cluster
+    and AXI port the region lets reach the line, the engine, a
+    back-invalidation in a shareable region of the hn build, and Wp where
+    the test writes the region partially. A line outside the requester's
+    reach is answered after admission and service alone."""
+    table = [MAINT_REQUESTER if slot == NUM_SLOTS - 1 else slot % POOL_PORTS for slot in range(NUM_SLOTS)] \
+        if pool else reset_table()
+    _, region = env.model.region_for(line)
+    if region is None or not (region.host_mask >> requester) & 1:
+        return line_bound(requester, None, table)
+    if not pool:
+        return line_bound(requester, region, table, partial_writes)
+    others = bin(region.host_mask & OTHER_REQUESTERS & ~(1 << requester)).count("1")
+    terms = others * HOLD + (WRITE_QUEUE_WAIT if partial_writes else 0)
+    if (region.host_mask >> MAINT_REQUESTER) & 1:
+        terms += MAINTENANCE_HOLD
+    return slot_wait(table, requester) + ADMISSION + terms + SERVICE
+
+
+@dataclass
+class BurstBound:
+    record: PinBurst
+    others: int
+    pieces: int
+    latency: int
+    bound: int
+
+
+def burst_bounds(watch, bound_of, since=0):
+    """Every finished burst of a port from the cycle since, against its
+    bound at the pins (latency bound, AXI bursts). bound_of(line) gives L
+    of a piece on that line. A turn takes U = L + max(46, 4 (m + 1) + 2).
+    A read with its AR in cycle t ends by
+    t + 3 + (K + 1) U + T(N) + 2 + 3 (m + 1) + n, with
+    T(N) = (N - 1) (K + 1) U + L. A write whose first piece has its last W
+    beat in cycle t_w ends by t_w + 2 + (K + 1) U + T(N) + 2 + K, with
+    T(N) = (N - 1) (K + 2) U + L. L is the largest over the lines of the
+    burst and of the K others outstanding with it, and m the longest piece
+    among them. The formulas assume no older burst of the same direction
+    ahead (of the same ID for reads, any write for writes), so we start
+    such a burst at the later of its own start and that burst's end."""
+    rows = []
+    done = [record for record in watch.bursts if record.end is not None and record.end >= since]
+    for record in done:
+        if record.burst.fault():
+            continue
+        others = [other for other in watch.bursts if other is not record and record.overlaps(other)]
+        group = [record] + [other for other in others if not other.burst.fault()]
+        pieces = record.burst.pieces()
+        longest = max(count for member in group for _, _, count in member.burst.pieces())
+        worst = max(bound_of(line) for member in group for line in member.burst.lines())
+        turn = worst + max(RETIRE_ALLOWANCE, 4 * (longest + 1) + 2)
+        count = len(others)
+        turns = count + 1 if record.kind == "read" else count + 2
+        whole = (len(pieces) - 1) * turns * turn + worst
+        if record.kind == "read":
+            ahead = [other.end for other in watch.bursts if other.kind == "read" and other.ident == record.ident
+                     and other.start < record.start]
+            start = max([record.start] + [end for end in ahead if end is not None])
+            limit = 3 + (count + 1) * turn + whole + 2 + 3 * (longest + 1) + pieces[-1][2]
+        else:
+            ahead = [other.end for other in watch.bursts if other.kind == "write" and other.start < record.start]
+            start = max([record.w_cycles[pieces[0][2] - 1]] + [end for end in ahead if end is not None])
+            limit = 2 + (count + 1) * turn + whole + 2 + count
+        rows.append(BurstBound(record, count, len(pieces), record.end - start, limit))
+    return rows
+
+
+def check_burst_bounds(env, rows, what):
+    over = [row for row in rows if row.latency > row.bound]
+    for row in over:
+        env.log.error(f"{what}: {row.record} took {row.latency} cycles against {row.bound} "
+                      f"({row.pieces} pieces, {row.others} other bursts)")
+    if over:
+        env.fail(f"{what}: {len(over)} bursts over their bound")
+    if rows:
+        closest = max(rows, key=lambda row: row.latency / row.bound)
+        env.log.info(f"{what}: {len(rows)} bursts within their bounds, closest {closest.record} with "
+                     f"{closest.latency} of {closest.bound} cycles")
+
+
+# One long burst and many short ones on one port
+
+async def check_finished(env, driver, entries, snoop, consecutive=True):
+    """Reads beat by beat and writes by their B against the model, in
+    address order, then the writes into the scoreboard. consecutive asks
+    for the beats of each read piece on consecutive cycles, which holds
+    while R is never paused."""
+    for record, beats in entries:
+        await record.done.wait()
+        if record.cut:
+            env.fail(f"{driver.name} {record} was cut")
+    port = driver.port.index
+    for record, beats in entries:
+        if beats is None:
+            check_read_with_model(env, record, model_read(env, port, record.burst, snoop), consecutive)
+        else:
+            expected = model_write(env, port, record.burst, beats, snoop)
+            check_write_with_model(env, record, expected)
+            commit_write(env, driver.name, record.burst, beats, expected)
+
+
+def short_burst(rng, line, write):
+    """One or two lines of 16-byte beats. Writes cover whole lines, so that
+    no partial write can be queued toward DRAM ahead of a read."""
+    if write:
+        return Burst(address_of(line), rng.choice((4, 8)), 4, INCR)
+    return Burst(address_of(line) + 16 * rng.randrange(4), rng.randint(1, 6), 4, INCR)
+
+
+async def long_read_with_short_bursts(env, driver, long_lines, short_lines, unmapped_line, seed, snoop=False):
+    """A 256-beat read on ID 1 and, while it streams, short reads and writes
+    on IDs 2 to 7. First one short burst at a time, then waves of four
+    with IDs repeated inside a wave, where a DECERR burst ahead of an OKAY
+    one on the same ID shows a response out of ID order. Returns the long
+    read and the short bursts."""
+    rng = random.Random(seed)
+    long_burst = Burst(address_of(long_lines[0]), 256, 4, INCR)
+    if long_burst.lines() != list(long_lines):
+        env.fail(f"{long_burst} does not cover the lines given for it")
+    long_record = await driver.start_read(long_burst, 1, *attributes(snoop))
+    entries = []
+    free = list(short_lines)
+    rng.shuffle(free)
+
+    def next_short(ident, write, unmapped=False):
+        line = unmapped_line if unmapped else free.pop()
+        burst = short_burst(rng, line, write)
+        if write:
+            beats = fill_beats(burst, rng.getrandbits(32))
+            return driver.start_write(burst, beats, ident, *attributes(snoop)), beats
+        return driver.start_read(burst, ident, *attributes(snoop)), None
+
+    for index in range(8):
+        start, beats = next_short(2 + index % 6, bool(index % 2))
+        record = await start
+        entries.append((record, beats))
+        await record.done.wait()
+    for wave in range(3):
+        batch = []
+        for index in range(4):
+            ident = 2 + (wave + index // 2) % 6
+            start, beats = next_short(ident, bool(wave % 2), unmapped=index % 2 == 0 and wave > 0)
+            batch.append((await start, beats))
+        for record, _ in batch:
+            await record.done.wait()
+        entries += batch
+    await long_record.done.wait()
+    await check_finished(env, driver, [(long_record, None)] + entries, snoop)
+    return long_record, [record for record, _ in entries]
+
+
+def check_out_of_order(env, name, long_record, short_records):
+    """Short bursts of other IDs end while the long read streams."""
+    before = [record for record in short_records if record.end_cycle < long_record.end_cycle]
+    env.log.info(f"{name}: long read from cycle {long_record.first_cycle} to {long_record.end_cycle}, "
+                 f"{len(before)} of {len(short_records)} short bursts done before it")
+    if not before:
+        env.fail(f"{name}: no short burst of another ID ended while the long read streamed")
+
+
+# Sixteen long bursts outstanding on every port
+
+LONG_SHAPES = [(4, 256), (4, 192), (4, 128), (4, 96), (4, 64), (3, 256), (2, 256), (4, 48)]
+OUTSTANDING = 16
+
+
+def long_burst(rng, page_line, size, beats):
+    """A long INCR that starts in the first lines of a 4 KiB page, unaligned
+    now and then, and stays in the page."""
+    width = 1 << size
+    address = address_of(page_line + rng.randrange(4)) + (rng.randrange(BEAT_BYTES) if rng.random() < 0.3 else 0)
+    aligned = address - address % width
+    room = (PAGE_BYTES - aligned % PAGE_BYTES) // width
+    return Burst(address, min(beats, room), size, INCR)
+
+
+async def sixteen_long_bursts(env, drivers, write_pages, read_pages, seed, snoop=False):
+    """On every port at once, 16 long bursts with IDs 0 to 15, writes on even
+    IDs into write_pages(port) and reads on odd IDs of read_pages(port),
+    issued back to back so that all 16 are outstanding together, then one
+    more that must wait for a place. Returns the pages written."""
+    rng = random.Random(seed)
+    watches = [PortWatch(env, driver.port.index) for driver in drivers]
+    per_port = []
+    for driver in drivers:
+        port = driver.port.index
+        writes, reads = list(write_pages(port)), list(read_pages(port))
+        entries = []
+        for ident in range(OUTSTANDING):
+            size, beats = LONG_SHAPES[(ident + port) % len(LONG_SHAPES)]
+            if ident % 2 == 0:
+                burst = long_burst(rng, writes[ident // 2], size, beats)
+                data = fill_beats(burst, rng.getrandbits(32), random_strobes(rng, burst))
+                entries.append((driver.start_write(burst, data, ident, *attributes(snoop)), data))
+            else:
+                burst = long_burst(rng, reads[ident // 2], size, beats)
+                entries.append((driver.start_read(burst, ident, *attributes(snoop)), None))
+        extra = Burst(address_of(reads[0]), 4, 4, INCR)
+        entries.append((driver.start_read(extra, 0, *attributes(snoop)), None))
+        per_port.append(entries)
+    started = []
+    for driver, entries in zip(drivers, per_port):
+        started.append((driver, [(await start, data) for start, data in entries]))
+    for driver, entries in started:
+        await check_finished(env, driver, entries, snoop, consecutive=False)
+    for watch in watches:
+        watch.stop()
+        env.log.info(f"{watch.name}: at most {watch.peak} bursts outstanding")
+        if watch.peak != OUTSTANDING:
+            env.fail(f"{watch.name} held at most {watch.peak} bursts, not {OUTSTANDING}")
+    return [page for driver in drivers for page in list(write_pages(driver.port.index))[:OUTSTANDING // 2]]
+
+
+async def burst_image(env, drivers, lines):
+    """The final image read back with long non-snoopable bursts spread over
+    the given ports, after every dirty cluster line is written back. Every
+    line must hold its newest write, and every line DRAM holds must be one
+    that was written."""
+    await env.quiesce(limit=40_000)
+    if hasattr(env, "flush_clusters"):
+        await env.flush_clusters()
+    lines = sorted(line for line in set(lines) if line not in getattr(env, "unchecked", ()))
+    runs = []
+    for line in lines:
+        run = runs[-1] if runs else None
+        if run and line == run[-1] + 1 and line % (PAGE_BYTES // LINE_BYTES) and len(run) < 64:
+            run.append(line)
+        else:
+            runs.append([line])
+
+    async def worker(driver):
+        while runs:
+            run = runs.pop()
+            record = await driver.read(Burst(address_of(run[0]), 4 * len(run), 4, INCR), 0, *NON_SNOOPABLE)
+            if record.cut or any(record.responses):
+                env.fail(f"image read {record} answered {record.responses}")
+            for index, line in enumerate(run):
+                data = b"".join(beat for beat, _ in record.beats[4 * index:4 * index + 4])
+                env.scoreboard.check_final(line, data, where="image")
+
+    tasks = [cocotb.start_soon(worker(driver)) for driver in drivers for _ in range(2)]
+    for task in tasks:
+        await task
+    for line, data in env.dram.memory.items():
+        if line in env.scoreboard.history and env.scoreboard.version_of(line, data) is None:
+            env.fail(f"DRAM holds a value of {line:#x} that was never written")
+    env.log.info(f"final image: {len(lines)} lines match the newest writes")
+    env.finish()
