@@ -1181,7 +1181,12 @@ last R beat of its piece. In the hn build a port can hold four tracker
 entries (its own and the pool of three), so every entry can carry a read.
 In the pool build a port can hold eight (its own and the pool of seven),
 but at most four of its read pieces are in the tracker at once, and the
-other entries can only carry its writes. We keep four because the bounds
+other entries can only carry its writes. The port itself keeps no entry
+back. How many it holds at once depends on how long each entry stays busy,
+because it gets at most one piece admitted per slot of 8 cycles. With
+every piece done in about 55 cycles it holds seven, and it reaches eight
+only when its pieces also wait in a same-line chain behind another
+port. We keep four because the bounds
 count only the port's own entry and a long burst cannot hold the buffers
 against other bursts (see below). Four more buffers in each of the eight
 pool ports would add 2 KiB of registers for throughput that only
@@ -1190,31 +1195,38 @@ reclaimed slots could use.
 Admission and order
 ~~~~~~~~~~~~~~~~~~~
 
-The port offers one piece at a time to admission, and its bursts take turns
-for that offer round-robin, one piece per turn. The contenders are:
+The port offers one piece at a time to admission, in the order in which
+the pieces became ready. A piece is ready in these cycles:
 
-* every read burst that still has pieces to offer and whose older read
-  bursts of the same ID have offered all their pieces
-* the write burst whose next piece is complete, in AW order, because W beats
-  come in AW order and so write pieces complete in that order
+* the first piece of a read burst two cycles after its AR handshake, or,
+  when an older read of the same ID still has pieces to offer, in the
+  cycle after that read offered its last piece
+* every later piece of a read burst in the cycle after the piece before it
+  was offered
+* a write piece in the cycle after its last W beat was accepted
 
-The turn goes to the next contender after the burst that was served last,
-in the order of the port's 16 burst places. A piece that wins its turn but
-cannot be offered yet, because the port already has a piece of the same
-line in the tracker, because no read buffer is free or because the offer
-register is still full, keeps its turn until it can go. The port holds
-that piece back from its offer to its response. It does not skip to
-another burst, so the order of turns does not depend on the lines.
+Offered means taken into the port's offer register, which is when the
+piece starts to wait for admission. Write pieces are always offered in W
+order, which is AW order. When a read piece and a write piece become ready
+in the same cycle, the read goes first. The order of read pieces that
+become ready in the same cycle is free.
 
-Between two pieces of one burst, every other burst of the port offers at
-most one piece. A long burst therefore streams through admission while the
-other bursts keep moving, whatever their IDs. For example, with a 64-piece
-INCR read of ID 1 outstanding and a one-line read of ID 2 arriving, the
-one-line read is offered as soon as the piece already on offer has been
-admitted. Pieces of different
-bursts of one ID never interleave in the offer, because a younger read of
-that ID waits until the older one has offered its last piece, and a
-younger write follows in AW order anyway.
+The oldest ready piece keeps its turn until it can be offered. It waits
+while the port already has a piece of the same line in the tracker (from
+that piece's offer to its response), while no read buffer is free for a
+read, and while the offer register is full. Nothing behind it is offered
+in the meantime, so the order never depends on the lines.
+
+A read burst goes to the back after each of its pieces, so between two
+pieces of one burst every other burst of the port offers at most one
+piece. A long burst therefore streams through admission while the other
+bursts keep moving, whatever their IDs. For example, with a 64-piece INCR
+read of ID 1 outstanding and a one-line read of ID 2 arriving, the
+one-line read is offered after at most one more piece of the long read.
+Bursts of one ID never interleave in the offer, because a younger read
+waits for the older one and writes go in W order. A burst of one piece is
+offered in the order of its AR handshake or last W beat, as if the port
+had no other bursts in progress.
 
 A transaction is snoopable when ``AxUSER[0]`` and ``AxCACHE[1]`` are both
 set and its region is shareable. In the pool build nothing is snoopable.
@@ -2090,13 +2102,15 @@ requests can meet on one address or resource.
        waits for a write-back's response before a new request to the line.
    * - One AXI port, a piece to a line it already has in the tracker
      - The piece waits in the port until the earlier one has its response.
-       Later pieces in the same direction wait behind it.
+       Every later piece of the port waits behind it, in both directions.
    * - One WRAP burst, two pieces on one line
      - The second piece is admitted after the first has its response, so
        its beats override the first piece's beats on the same bytes.
    * - One AXI port, two bursts in the same direction on one line
-     - Executed in AR order for reads and AW order for writes, whatever
-       their IDs.
+     - Writes are executed in AW order. Reads of one ID are executed in AR
+       order, and reads of different IDs in the order their pieces are
+       offered, which can differ from AR order while one of them has
+       several pieces.
    * - One AXI port, a read and a write to the same address in flight
      - Order free, as AXI has no order between its read and write channels.
    * - Two AXI ports, or an AXI port and a cluster, on one line

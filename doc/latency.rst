@@ -383,20 +383,26 @@ eligibility of the next piece the port offers a turn. A turn takes at most
    U(r) = L(r) + max(46, D)
    D    = 4 * (m + 1) + 2
 
-cycles. The piece is answered within ``L(r)``. The port's own entry is
+cycles. The piece is answered within ``L(r)``, taken as the largest bound
+over the regions of the lines of every piece the port offers while the
+burst is in progress, which are the lines of the burst and of the ``K``
+other bursts below. ``Wp`` is part of it only where some requester writes
+that region partially. A line in no region is answered with its error at
+most ``W(r) + A + S`` cycles after eligibility. The port's own entry is
 free again at most 46 cycles after that (the retire allowance in
 `Measuring at the pins`_), and the next piece is already in the offer
 register. A next read piece may also wait for a read buffer. Every piece
 the port has in the tracker has been answered by then, so the R channel
 frees all four buffers within ``D`` cycles, where ``m`` is the largest
-number of beats in one piece of the port's outstanding bursts (4 for
-16-byte beats, 64 for 1-byte beats). A next write piece may wait for its
-W beats, which take at most ``m + 2`` cycles once a write buffer is free.
+number of beats in one piece of the burst and of the ``K`` other bursts
+(4 for 16-byte beats, 64 for 1-byte beats). A next write piece may wait
+for its W beats, which take at most ``m + 2`` cycles once a write buffer is free.
 With 16-byte beats ``D`` is 22, so ``U(r) = L(r) + 46``.
 
-The port takes turns round-robin over its bursts (interface
-specification, Admission and order), so between two pieces of a burst
-every other burst offers at most one piece. Let ``K`` be the number of
+The port offers pieces in the order they became ready, and a read burst
+goes to the back after each piece (interface specification, Admission and
+order), so between two pieces of a burst every other burst offers at most
+one piece. Let ``K`` be the number of
 other bursts of the port, reads and writes, that are outstanding at some
 time while ours is, at most 15. The last response beat of a read burst
 leaves the home at most
@@ -407,8 +413,9 @@ leaves the home at most
 
 cycles after its first piece became eligible. With ``K`` = 0 this is
 ``N * L(r) + (N - 1) * 46`` for 16-byte beats. A write burst can lose one
-more turn per piece, because a turn that comes while its next piece is
-still taking its W beats passes to the next burst. Its bound is
+more turn per piece, because its next piece is not ready while it still
+takes its W beats, and the pieces that become ready in the meantime go
+first. Its bound is
 
 .. code-block:: text
 
@@ -422,7 +429,10 @@ When a read burst's AR handshake is in cycle ``t`` and no older read of its
 ID is outstanding, its first piece is eligible by cycle
 ``t + 3 + (K + 1) * U(r)``. When the last W beat of a write burst's first
 piece is accepted in cycle ``t_w`` and no older write is outstanding on the
-port, its first piece is eligible by cycle ``t_w + 2 + (K + 1) * U(r)``. A younger burst of the same ID and direction starts its
+port, its first piece is eligible by cycle ``t_w + 2 + (K + 1) * U(r)``.
+When older writes are outstanding, ``t_w + 2`` is replaced by the later of
+``t_w + 2`` and the B handshake of the youngest older write, because write
+pieces are offered in W order. A younger read of the same ID starts its
 first piece only after the older one has offered its last.
 
 A verifier can bound a whole burst from the pins with these figures. With
