@@ -1,7 +1,8 @@
 // Admission side of one AXI IO port
 //
-// Read and write pieces take turns for the one offer register. Every piece
-// gets an entry in the piece table from its offer to its response, and the
+// The piece whose burst has the turn goes into the one offer register once
+// its line, a piece table entry and, for a read, a read buffer allow. Every
+// piece gets an entry in the piece table from its offer to its response, and the
 // entry number is the transaction tag that the tracker sees. A piece whose
 // line matches a live entry waits, so the port has at most one piece per line
 // in the tracker. Tracker answers are decoded here back to slots and buffers.
@@ -17,7 +18,7 @@ module slh_io_offer
     input logic clk_i,
     input logic rst_ni,
 
-    // Oldest read piece
+    // Read piece whose burst has the turn
     input logic                             read_valid_i,
     input io_slot_t                         read_slot_i,
     input line_addr_t                       read_line_i,
@@ -25,7 +26,7 @@ module slh_io_offer
     input logic                             read_buffer_available_i,
     input logic       [ReadBufferWidth-1:0] read_buffer_i,
 
-    // Oldest write piece
+    // Write piece whose burst has the turn
     input logic                              write_valid_i,
     input io_slot_t                          write_slot_i,
     input line_addr_t                        write_line_i,
@@ -113,18 +114,17 @@ module slh_io_offer
     end
   end
 
-  // Choice between the directions
+  // Offer register
   logic     read_ok;
   logic     write_ok;
-  logic     turn_read_q;
   logic     offer_valid_q;
   adm_req_t offer_q;
   adm_req_t take_req;
 
   assign read_ok = read_valid_i && !read_line_busy && read_buffer_available_i && entry_free;
   assign write_ok = write_valid_i && !write_line_busy && entry_free;
-  assign take_read_o = !offer_valid_q && read_ok && (!write_ok || turn_read_q);
-  assign take_write_o = !offer_valid_q && write_ok && !take_read_o;
+  assign take_read_o = !offer_valid_q && read_ok;
+  assign take_write_o = !offer_valid_q && write_ok;
   assign take_piece_o = free_entry;
 
   always_comb begin
@@ -146,7 +146,6 @@ module slh_io_offer
     if (!rst_ni) begin
       offer_valid_q <= 1'b0;
       offer_q <= '0;
-      turn_read_q <= 1'b0;
     end else begin
       if (adm_pop_i) begin
         offer_valid_q <= 1'b0;
@@ -154,9 +153,6 @@ module slh_io_offer
       if (take_read_o || take_write_o) begin
         offer_valid_q <= 1'b1;
         offer_q <= take_req;
-      end
-      if (read_ok && write_ok && !offer_valid_q) begin
-        turn_read_q <= !turn_read_q;
       end
     end
   end
@@ -259,6 +255,7 @@ module slh_io_offer
 `endif
 
   `SLH_ASSERT_INIT(pieces_fit_tag, PieceWidth <= TxnIdWidth)
+  `SLH_ASSERT(one_direction, !(read_valid_i && write_valid_i))
   `SLH_ASSERT(offer_held, adm_valid_o && !adm_pop_i |=> adm_valid_o && $stable(adm_req_o))
   `SLH_ASSERT(pop_only_offered, adm_pop_i |-> adm_valid_o)
   `SLH_ASSERT(offer_is_live, adm_valid_o |-> live_q[offer_q.txn_id[PieceWidth-1:0]])
@@ -277,6 +274,6 @@ module slh_io_offer
   `SLH_COVER(line_held_back, read_valid_i && read_line_busy)
   `SLH_COVER(write_line_held_back, write_valid_i && write_line_busy)
   `SLH_COVER(all_pieces_live, live_q == '1)
-  `SLH_COVER(both_directions_ready, read_ok && write_ok && !offer_valid_q)
+  `SLH_COVER(read_waits_for_buffer, read_valid_i && !read_buffer_available_i && !offer_valid_q)
 
 endmodule

@@ -8,8 +8,9 @@ package slh_io_pkg;
   localparam int unsigned IoSlotWidth = $clog2(IoSlots);
 
   // Line buffers per port. Four read buffers match the four tracker entries
-  // a port can hold in the hn build. Write buffers are freed as soon as the
-  // tracker reads them, so four keep W streaming behind admission.
+  // a port can hold in the hn build. A pool port can hold eight, and we let
+  // only four of them carry reads to save the registers. Write buffers are
+  // freed as soon as the tracker reads them, so four keep W streaming.
   localparam int unsigned IoReadBuffers = 4;
   localparam int unsigned IoWriteBuffers = 4;
 

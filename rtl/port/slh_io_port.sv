@@ -2,10 +2,9 @@
 //
 // Every accepted AW or AR takes one of 16 slots until its B or last R beat.
 // Bursts are cut into line pieces, reads by the splitter and writes as their
-// beats arrive, and each piece goes to the tracker on its own. A write slot
-// counts its pieces in flight and is answered after the last one, while a
-// read slot sends its pieces on R as they come back. Responses leave in AXI
-// order within an ID, tracked by a mask of the older slots of the same ID.
+// beats arrive, and the bursts take turns to send one piece each to the
+// tracker. Writes are answered after their last piece and reads send pieces
+// on R as they come back, in AXI order within an ID.
 module slh_io_port
   import slh_pkg::*;
   import slh_io_pkg::*;
@@ -61,6 +60,7 @@ module slh_io_port
 
   typedef logic [ReadBufferWidth-1:0] read_buffer_t;
   typedef logic [WriteBufferWidth-1:0] write_buffer_t;
+  typedef logic [IoWriteBuffers-1:0] write_mask_t;
   typedef logic [PieceWidth-1:0] piece_t;
   typedef logic [PendingWidth-1:0] pending_t;
   typedef logic [IoSlots-1:0] slot_mask_t;
@@ -185,6 +185,7 @@ module slh_io_port
   io_slot_t      write_done_slot;
   piece_t        write_done_piece;
   axi_resp_e     write_done_resp;
+  write_mask_t   write_complete;
 
   slh_io_wdata #(
       .WriteBuffers(IoWriteBuffers),
@@ -209,6 +210,7 @@ module slh_io_port
       .piece_last_o   (write_last),
       .piece_take_i   (take_write),
       .piece_take_id_i(take_piece),
+      .complete_o     (write_complete),
       .buf_read_i     (buf_read_i),
       .buf_index_i    (buf_index_i),
       .buf_data_o     (buf_data_o),
@@ -220,29 +222,42 @@ module slh_io_port
   assign w_ready_o = init_done_i && w_ready;
   assign buf_superseded_o = 1'b0;
 
-  // Read pieces
-  io_slot_t   split_head;
+  // Read pieces and turns
+  io_slot_t   split_start;
+  io_slot_t   pick_slot;
+  logic       pick_valid;
+  logic       pick_write;
   logic       read_valid;
-  io_slot_t   read_slot;
   line_addr_t read_line;
   logic       read_snoop;
   logic       take_read;
 
-  slh_io_split u_split (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (ar_take && !ar_fault),
-      .push_slot_i  (ar_slot),
-      .head_slot_o  (split_head),
-      .head_page_i  (slot_q[split_head].page),
-      .head_burst_i (slot_q[split_head].burst),
-      .head_snoop_i (slot_q[split_head].snoop),
-      .piece_valid_o(read_valid),
-      .piece_slot_o (read_slot),
-      .piece_line_o (read_line),
-      .piece_snoop_o(read_snoop),
-      .piece_take_i (take_read)
+  slh_io_split #(
+      .WriteBufferWidth(WriteBufferWidth)
+  ) u_split (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (ar_take && !ar_fault),
+      .push_slot_i     (ar_slot),
+      .start_slot_o    (split_start),
+      .start_burst_i   (slot_q[split_start].burst),
+      .older_i         (wait_q),
+      .write_valid_i   (write_valid),
+      .write_slot_i    (write_slot),
+      .write_buffer_i  (write_buffer),
+      .write_complete_i(write_complete),
+      .pick_slot_o     (pick_slot),
+      .pick_page_i     (slot_q[pick_slot].page),
+      .pick_shape_i    (slot_q[pick_slot].burst.shape),
+      .pick_snoop_i    (slot_q[pick_slot].snoop),
+      .pick_valid_o    (pick_valid),
+      .pick_write_o    (pick_write),
+      .read_line_o     (read_line),
+      .read_snoop_o    (read_snoop),
+      .take_i          (take_read || take_write)
   );
+
+  assign read_valid = pick_valid && !pick_write;
 
   // Offer
   logic         read_buffer_available;
@@ -264,12 +279,12 @@ module slh_io_port
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
       .read_valid_i           (read_valid),
-      .read_slot_i            (read_slot),
+      .read_slot_i            (pick_slot),
       .read_line_i            (read_line),
       .read_snoop_i           (read_snoop),
       .read_buffer_available_i(read_buffer_available),
       .read_buffer_i          (read_buffer_alloc),
-      .write_valid_i          (write_valid),
+      .write_valid_i          (pick_valid && pick_write),
       .write_slot_i           (write_slot),
       .write_line_i           ({slot_q[write_slot].page, write_line_in_page}),
       .write_snoop_i          (slot_q[write_slot].snoop),
@@ -341,7 +356,7 @@ module slh_io_port
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .alloc_i            (take_read),
-      .alloc_slot_i       (read_slot),
+      .alloc_slot_i       (pick_slot),
       .available_o        (read_buffer_available),
       .alloc_index_o      (read_buffer_alloc),
       .fill_valid_i       (fill_valid),
@@ -600,7 +615,7 @@ module slh_io_port
   `SLH_ASSERT(fault_done_for_refused_write,
               fault_done |-> (state_q[fault_slot] == SlotBusy) && slot_q[fault_slot].fault)
   `SLH_ASSERT(read_take_for_busy_read,
-              take_read |-> (state_q[read_slot] == SlotBusy) && !slot_q[read_slot].write)
+              take_read |-> (state_q[pick_slot] == SlotBusy) && !slot_q[pick_slot].write)
   `SLH_ASSERT(
       start_for_busy_read,
       read_start |-> read_grant[read_pick] && (state_q[read_pick] == SlotBusy) && !slot_q[read_pick].write)

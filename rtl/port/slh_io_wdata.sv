@@ -43,6 +43,9 @@ module slh_io_wdata
     input  logic                            piece_take_i,
     input  logic          [ PieceWidth-1:0] piece_take_id_i,
 
+    // Buffers that hold a complete piece not yet offered
+    output logic [WriteBuffers-1:0] complete_o,
+
     // Tracker reads, and error answers that free a buffer unread
     input  logic                        buf_read_i,
     input  buf_index_t                  buf_index_i,
@@ -213,6 +216,12 @@ module slh_io_wdata
       .count_o    (piece_count)
   );
 
+  always_comb begin
+    for (int b = 0; b < WriteBuffers; b++) begin
+      complete_o[b] = busy_q[b] && !offered_q[b] && !(open_q && (buffer_q == buffer_t'(b)));
+    end
+  end
+
   assign piece_slot_o   = piece_head.slot;
   assign piece_line_o   = piece_head.line;
   assign piece_buffer_o = piece_head.buffer;
@@ -317,6 +326,8 @@ module slh_io_wdata
   `SLH_ASSERT(merge_into_busy_buffer, merge && open_q |-> busy_q[buffer_q])
   `SLH_ASSERT(take_only_valid, piece_take_i |-> piece_valid_o)
   `SLH_ASSERT(queued_piece_holds_buffer, piece_valid_o |-> head_buffer_busy)
+  `SLH_ASSERT(head_is_complete, piece_valid_o |-> (complete_o & head_buffer) != '0)
+  `SLH_ASSERT(queue_counts_complete, 32'(piece_count) == $countones(complete_o))
   `SLH_ASSERT(open_only_in_burst, open_q |-> current_q && !fault_q)
   `SLH_ASSERT_KNOWN(w_valid_known, w_valid_i)
   `SLH_ASSERT_KNOWN(read_known, buf_read_i)
