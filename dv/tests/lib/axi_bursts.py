@@ -668,9 +668,9 @@ def burst_bounds(watch, bound_of, since=0):
     beat in cycle t_w ends by t_w + 2 + (K + 1) U + T(N) + 2 + K, with
     T(N) = (N - 1) (K + 2) U + L. L is the largest over the lines of the
     burst and of the K others outstanding with it, and m the longest piece
-    among them. The formulas assume no older burst of the same direction
-    ahead (of the same ID for reads, any write for writes), so we start
-    such a burst at the later of its own start and that burst's end."""
+    among them. With older writes outstanding, t_w + 2 becomes the later of
+    that and the B of the youngest older write. A read behind an older read
+    of its ID starts at the later of t and that read's last beat."""
     rows = []
     done = [record for record in watch.bursts if record.end is not None and record.end >= since]
     for record in done:
@@ -692,8 +692,9 @@ def burst_bounds(watch, bound_of, since=0):
             limit = 3 + (count + 1) * turn + whole + 2 + 3 * (longest + 1) + pieces[-1][2]
         else:
             ahead = [other.end for other in watch.bursts if other.kind == "write" and other.start < record.start]
-            start = max([record.w_cycles[pieces[0][2] - 1]] + [end for end in ahead if end is not None])
-            limit = 2 + (count + 1) * turn + whole + 2 + count
+            start = record.w_cycles[pieces[0][2] - 1]
+            eligible = max([start + 2] + [end for end in ahead if end is not None])
+            limit = eligible - start + (count + 1) * turn + whole + 2 + count
         rows.append(BurstBound(record, count, len(pieces), record.end - start, limit))
     return rows
 
