@@ -1,4 +1,4 @@
-"""Bursts of N pieces on one hn AXI port against the per-burst bound T(N), under cluster and AXI traffic on their lines."""
+"""Bursts of N pieces on one hn AXI port against the per-burst bound T(N), with traffic on their lines."""
 
 import random
 

@@ -2,8 +2,8 @@
 
 import cocotb
 
-from lib.axi_bursts import PortWatch, attach, burst_bounds, check_burst_bounds, check_out_of_order, \
-    long_read_with_short_bursts, piece_bound
+from lib.axi_bursts import PortWatch, attach, burst_bounds, check_burst_bounds, check_offer_order, \
+    check_out_of_order, log_dram_reads, long_read_with_short_bursts, piece_bound
 from lib.registers import RegionSetting
 from lib.steps import UNMAPPED_BASE, standard_regions, start
 from model.encodings import FIRST_IO_REQUESTER, line_of
@@ -30,11 +30,13 @@ async def test_axi_long_read_streams(dut):
     env.dram.slowest = True
     drivers = attach(env)
     watch = PortWatch(env, PORT)
+    dram_log = log_dram_reads(env)
     base = line_of(STREAM_BASE)
     long_record, shorts = await long_read_with_short_bursts(env, drivers[PORT], range(base, base + 64),
                                                             range(base + 64, base + 128), line_of(UNMAPPED_BASE),
                                                             seed=251)
     rows = burst_bounds(watch, lambda line: piece_bound(env, FIRST_IO_REQUESTER + PORT, line))
     check_burst_bounds(env, rows, f"io{PORT}")
+    check_offer_order(env, watch, dram_log, long_record, shorts)
     check_out_of_order(env, f"io{PORT}", long_record, shorts)
     env.finish()

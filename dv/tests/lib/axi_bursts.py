@@ -10,7 +10,7 @@ from cocotbext.axi.axi_master import AxiReadRespCmd, AxiWriteRespCmd
 
 from model.axi_burst import FIXED, INCR, PAGE_BYTES, WRAP, Burst, beat_data, burst_byte_count, line_pieces, \
     model_read_burst, model_write_burst
-from model.encodings import BEAT_BYTES, LINE_BYTES, MAINT_REQUESTER, NUM_SLOTS, AxiResp, address_of, merge
+from model.encodings import BEAT_BYTES, LINE_BYTES, MAINT_REQUESTER, NUM_SLOTS, AxiResp, address_of, line_of, merge
 
 from .latency import ADMISSION, HOLD, MAINTENANCE_HOLD, OTHER_REQUESTERS, RETIRE_ALLOWANCE, SERVICE, \
     WRITE_QUEUE_WAIT, line_bound, reset_table, slot_wait
@@ -741,6 +741,9 @@ def short_burst(rng, line, write):
     return Burst(address_of(line) + 16 * rng.randrange(4), rng.randint(1, 6), 4, INCR)
 
 
+SERIAL_SHORTS = 8
+
+
 async def long_read_with_short_bursts(env, driver, long_lines, short_lines, unmapped_line, seed, snoop=False):
     """A 256-beat read on ID 1 and, while it streams, short reads and writes
     on IDs 2 to 7. First one short burst at a time, then waves of four
@@ -764,7 +767,7 @@ async def long_read_with_short_bursts(env, driver, long_lines, short_lines, unma
             return driver.start_write(burst, beats, ident, *attributes(snoop)), beats
         return driver.start_read(burst, ident, *attributes(snoop)), None
 
-    for index in range(8):
+    for index in range(SERIAL_SHORTS):
         start, beats = next_short(2 + index % 6, bool(index % 2))
         record = await start
         entries.append((record, beats))
@@ -781,6 +784,54 @@ async def long_read_with_short_bursts(env, driver, long_lines, short_lines, unma
     await long_record.done.wait()
     await check_finished(env, driver, [(long_record, None)] + entries, snoop)
     return long_record, [record for record, _ in entries]
+
+
+# A short read can find the port's four tracker entries taken by pieces of
+# the long read that have not reached their lookup, one more on offer, and
+# one more offered after it becomes ready
+OFFER_AHEAD = 6
+
+
+def log_dram_reads(env):
+    """(cycle, line) of every DRAM read the home issues, in order."""
+    log = []
+    accept = env.dram.accept_read
+
+    def accept_read(cycle, ident, address):
+        log.append((cycle, line_of(address)))
+        accept(cycle, ident, address)
+
+    env.dram.accept_read = accept_read
+    return log
+
+
+def check_offer_order(env, watch, dram_log, long_record, short_records):
+    """A short read alone beside the long one (the first SERIAL_SHORTS
+    bursts) that misses the SLC reaches DRAM behind at most OFFER_AHEAD
+    lines of the long read issued after its AR, because the long read
+    offers at most one more piece once the short one is ready. Short reads
+    whose lines are all in the SLC are left out."""
+    long_lines = set(long_record.burst.lines())
+    counts = []
+    for record in short_records[:SERIAL_SHORTS]:
+        if record.kind != "read":
+            continue
+        pin = next(item for item in watch.bursts if item.kind == "read" and item.ident == record.ident
+                   and item.burst == record.burst)
+        own = set(record.burst.lines())
+        issued = next((cycle for cycle, line in dram_log if line in own and cycle >= pin.start), None)
+        if issued is None:
+            continue
+        ahead = sum(1 for cycle, line in dram_log if pin.start <= cycle < issued and line in long_lines)
+        later = sum(1 for cycle, line in dram_log if cycle >= issued and line in long_lines)
+        if later:
+            counts.append(ahead)
+        if ahead > OFFER_AHEAD:
+            env.fail(f"{watch.name} {record}: {ahead} lines of the long read went to DRAM between its AR and its "
+                     f"own line, more than {OFFER_AHEAD}")
+    env.log.info(f"{watch.name}: lines of the long read ahead of each short read at DRAM: {counts}")
+    if len(counts) < SERIAL_SHORTS // 2 - 1:
+        env.fail(f"{watch.name}: only {len(counts)} short reads went to DRAM while the long read still had lines to go")
 
 
 def check_out_of_order(env, name, long_record, short_records):
