@@ -1224,9 +1224,9 @@ bursts keep moving, whatever their IDs. For example, with a 64-piece INCR
 read of ID 1 outstanding and a one-line read of ID 2 arriving, the
 one-line read is offered after at most one more piece of the long read.
 Bursts of one ID never interleave in the offer, because a younger read
-waits for the older one and writes go in W order. A burst of one piece is
-offered in the order of its AR handshake or last W beat, as if the port
-had no other bursts in progress.
+waits for the older one and writes go in W order. Two bursts of one piece
+each are offered in the order of the cycles above, and the pieces of other
+bursts can come between them but never change that order.
 
 A transaction is snoopable when ``AxUSER[0]`` and ``AxCACHE[1]`` are both
 set and its region is shareable. In the pool build nothing is snoopable.
