@@ -1203,7 +1203,9 @@ the pieces became ready. A piece is ready in these cycles:
   cycle after that read offered its last piece
 * every later piece of a read burst in the cycle after the piece before it
   was offered
-* a write piece in the cycle after its last W beat was accepted
+* a write piece in the cycle after its last W beat was accepted, or in the
+  cycle after the piece before it in its burst was offered, whichever is
+  later
 
 Offered means taken into the port's offer register, which is when the
 piece starts to wait for admission. Write pieces are always offered in W
@@ -1217,7 +1219,7 @@ that piece's offer to its response), while no read buffer is free for a
 read, and while the offer register is full. Nothing behind it is offered
 in the meantime, so the order never depends on the lines.
 
-A read burst goes to the back after each of its pieces, so between two
+A burst thus goes to the back after each of its pieces, so between two
 pieces of one burst every other burst of the port offers at most one
 piece. A long burst therefore streams through admission while the other
 bursts keep moving, whatever their IDs. For example, with a 64-piece INCR

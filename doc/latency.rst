@@ -399,8 +399,8 @@ number of beats in one piece of the burst and of the ``K`` other bursts
 for its W beats, which take at most ``m + 2`` cycles once a write buffer is free.
 With 16-byte beats ``D`` is 22, so ``U(r) = L(r) + 46``.
 
-The port offers pieces in the order they became ready, and a read burst
-goes to the back after each piece (interface specification, Admission and
+The port offers pieces in the order they became ready, and a burst goes
+to the back after each piece (interface specification, Admission and
 order), so between two pieces of a burst every other burst offers at most
 one piece. Let ``K`` be the number of
 other bursts of the port, reads and writes, that are outstanding at some

@@ -61,6 +61,7 @@ module slh_io_port
   typedef logic [ReadBufferWidth-1:0] read_buffer_t;
   typedef logic [WriteBufferWidth-1:0] write_buffer_t;
   typedef logic [IoWriteBuffers-1:0] write_mask_t;
+  typedef io_slot_t [IoWriteBuffers-1:0] write_slots_t;
   typedef logic [PieceWidth-1:0] piece_t;
   typedef logic [PendingWidth-1:0] pending_t;
   typedef logic [IoSlots-1:0] slot_mask_t;
@@ -186,6 +187,7 @@ module slh_io_port
   piece_t        write_done_piece;
   axi_resp_e     write_done_resp;
   write_mask_t   write_complete;
+  write_slots_t  write_complete_slot;
 
   slh_io_wdata #(
       .WriteBuffers(IoWriteBuffers),
@@ -211,6 +213,7 @@ module slh_io_port
       .piece_take_i   (take_write),
       .piece_take_id_i(take_piece),
       .complete_o     (write_complete),
+      .complete_slot_o(write_complete_slot),
       .buf_read_i     (buf_read_i),
       .buf_index_i    (buf_index_i),
       .buf_data_o     (buf_data_o),
@@ -235,26 +238,27 @@ module slh_io_port
   slh_io_split #(
       .WriteBufferWidth(WriteBufferWidth)
   ) u_split (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .push_i          (ar_take && !ar_fault),
-      .push_slot_i     (ar_slot),
-      .start_slot_o    (split_start),
-      .start_burst_i   (slot_q[split_start].burst),
-      .older_i         (wait_q),
-      .write_valid_i   (write_valid),
-      .write_slot_i    (write_slot),
-      .write_buffer_i  (write_buffer),
-      .write_complete_i(write_complete),
-      .pick_slot_o     (pick_slot),
-      .pick_page_i     (slot_q[pick_slot].page),
-      .pick_shape_i    (slot_q[pick_slot].burst.shape),
-      .pick_snoop_i    (slot_q[pick_slot].snoop),
-      .pick_valid_o    (pick_valid),
-      .pick_write_o    (pick_write),
-      .read_line_o     (read_line),
-      .read_snoop_o    (read_snoop),
-      .take_i          (take_read || take_write)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .push_i               (ar_take && !ar_fault),
+      .push_slot_i          (ar_slot),
+      .start_slot_o         (split_start),
+      .start_burst_i        (slot_q[split_start].burst),
+      .older_i              (wait_q),
+      .write_valid_i        (write_valid),
+      .write_slot_i         (write_slot),
+      .write_buffer_i       (write_buffer),
+      .write_complete_i     (write_complete),
+      .write_complete_slot_i(write_complete_slot),
+      .pick_slot_o          (pick_slot),
+      .pick_page_i          (slot_q[pick_slot].page),
+      .pick_shape_i         (slot_q[pick_slot].burst.shape),
+      .pick_snoop_i         (slot_q[pick_slot].snoop),
+      .pick_valid_o         (pick_valid),
+      .pick_write_o         (pick_write),
+      .read_line_o          (read_line),
+      .read_snoop_o         (read_snoop),
+      .take_i               (take_read || take_write)
   );
 
   assign read_valid = pick_valid && !pick_write;

@@ -3,8 +3,8 @@
 // Every read burst keeps its own split position, so all outstanding reads can
 // be cut into line pieces side by side. Pieces are offered in the order they
 // became ready, kept as an age matrix over the 16 slots and the four write
-// buffers. A read burst goes to the back after each piece, so a long burst
-// lets every other burst offer one piece between two of its own.
+// buffers. A burst goes to the back after each piece, so a long burst lets
+// every other burst offer one piece between two of its own.
 module slh_io_split
   import slh_pkg::*;
   import slh_io_pkg::*;
@@ -30,6 +30,7 @@ module slh_io_split
     input io_slot_t                        write_slot_i,
     input logic     [WriteBufferWidth-1:0] write_buffer_i,
     input logic     [  IoWriteBuffers-1:0] write_complete_i,
+    input io_slot_t [  IoWriteBuffers-1:0] write_complete_slot_i,
 
     // Slot table lookup of the burst whose turn it is
     output io_slot_t   pick_slot_o,
@@ -123,12 +124,17 @@ module slh_io_split
 
   // A contender without a ready piece keeps moving to the back, so it
   // queues from the cycle its piece becomes ready. One that offered a piece
-  // goes to the back again. Complete write pieces behind the head keep their
-  // age.
+  // goes to the back again, and so do the complete pieces of the same write
+  // burst. Complete pieces of younger writes keep their age.
   always_comb begin
     touch = ~ready;
     if (take_i) begin
       touch = touch | grant;
+    end
+    for (int b = 0; b < IoWriteBuffers; b++) begin
+      if (take_i && pick_write_o && (write_complete_slot_i[b] == write_slot_i)) begin
+        touch[IoSlots+b] = 1'b1;
+      end
     end
   end
 

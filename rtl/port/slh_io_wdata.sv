@@ -43,8 +43,9 @@ module slh_io_wdata
     input  logic                            piece_take_i,
     input  logic          [ PieceWidth-1:0] piece_take_id_i,
 
-    // Buffers that hold a complete piece not yet offered
-    output logic [WriteBuffers-1:0] complete_o,
+    // Buffers that hold a complete piece not yet offered, and their bursts
+    output logic     [WriteBuffers-1:0] complete_o,
+    output io_slot_t [WriteBuffers-1:0] complete_slot_o,
 
     // Tracker reads, and error answers that free a buffer unread
     input  logic                        buf_read_i,
@@ -103,6 +104,7 @@ module slh_io_wdata
   logic       [WriteBuffers-1:0]                   busy_q;
   logic       [WriteBuffers-1:0]                   offered_q;
   piece_t     [WriteBuffers-1:0]                   owner_q;
+  io_slot_t   [WriteBuffers-1:0]                   burst_q;
   line_strb_t [WriteBuffers-1:0]                   strb_q;
   beat_t      [WriteBuffers-1:0][BeatsPerLine-1:0] data_q;
   logic                                            buffer_free;
@@ -222,11 +224,12 @@ module slh_io_wdata
     end
   end
 
-  assign piece_slot_o   = piece_head.slot;
-  assign piece_line_o   = piece_head.line;
+  assign complete_slot_o = burst_q;
+  assign piece_slot_o = piece_head.slot;
+  assign piece_line_o = piece_head.line;
   assign piece_buffer_o = piece_head.buffer;
-  assign piece_strb_o   = strb_q[piece_head.buffer];
-  assign piece_last_o   = piece_head.last;
+  assign piece_strb_o = strb_q[piece_head.buffer];
+  assign piece_last_o = piece_head.last;
 
   // Merge
   logic       [BeatIndexWidth-1:0] chunk;
@@ -257,6 +260,7 @@ module slh_io_wdata
       busy_q    <= '0;
       offered_q <= '0;
       owner_q   <= '0;
+      burst_q   <= '0;
       strb_q    <= '0;
     end else begin
       for (int b = 0; b < WriteBuffers; b++) begin
@@ -271,6 +275,7 @@ module slh_io_wdata
       if (allocate) begin
         busy_q[beat_buffer]    <= 1'b1;
         offered_q[beat_buffer] <= 1'b0;
+        burst_q[beat_buffer]   <= slot_q;
         strb_q[beat_buffer]    <= beat_line_strb;
       end else if (merge) begin
         strb_q[beat_buffer] <= strb_q[beat_buffer] | beat_line_strb;
@@ -327,6 +332,7 @@ module slh_io_wdata
   `SLH_ASSERT(take_only_valid, piece_take_i |-> piece_valid_o)
   `SLH_ASSERT(queued_piece_holds_buffer, piece_valid_o |-> head_buffer_busy)
   `SLH_ASSERT(head_is_complete, piece_valid_o |-> (complete_o & head_buffer) != '0)
+  `SLH_ASSERT(head_burst_matches, piece_valid_o |-> burst_q[piece_head.buffer] == piece_head.slot)
   `SLH_ASSERT(queue_counts_complete, 32'(piece_count) == $countones(complete_o))
   `SLH_ASSERT(open_only_in_burst, open_q |-> current_q && !fault_q)
   `SLH_ASSERT_KNOWN(w_valid_known, w_valid_i)
