@@ -221,6 +221,33 @@ module slh_io_split
 
   assign several_reads = !$onehot0(read_request);
 
+  // Pieces that other bursts offer while a read waits with a ready piece
+  logic [IoSlots-1:0][IoSlotWidth:0] passed_q;
+  logic                              passed_twice;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passed_q <= '0;
+    end else begin
+      for (int s = 0; s < IoSlots; s++) begin
+        if (touch[s]) begin
+          passed_q[s] <= '0;
+        end else if (take_i) begin
+          passed_q[s] <= passed_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    passed_twice = 1'b0;
+    for (int s = 0; s < IoSlots; s++) begin
+      if (32'(passed_q[s]) > IoSlots - 1) begin
+        passed_twice = 1'b1;
+      end
+    end
+  end
+
 `endif
 
   `SLH_ASSERT(start_on_idle_slot, start_q |-> !splitting_q[start_slot_q])
@@ -229,6 +256,7 @@ module slh_io_split
   `SLH_ASSERT(one_grant, pick_valid_o |-> $onehot(grant))
   `SLH_ASSERT(beats_left, !empty_split)
   `SLH_ASSERT(one_burst_per_id, !younger_ahead)
+  `SLH_ASSERT(one_piece_per_other_burst, !passed_twice)
   `SLH_ASSERT(turn_kept, pick_valid_o && !take_i |=> pick_valid_o && $stable(pick_slot_o)
                          && $stable(pick_write_o))
   `SLH_ASSERT_KNOWN(push_known, push_i)
