@@ -1171,19 +1171,64 @@ Every R beat carries the whole 16-byte chunk of its line that holds the
 beat's address, taken from the line as its piece read it. The lanes that
 the beat does not address carry the other bytes of that chunk. The port
 sends the beats of one piece back to back, apart from R backpressure, and
-interleaves beats of different bursts only between pieces. It has four read
-line buffers, and a read piece is offered for admission only with one of
-them reserved.
+interleaves beats of different bursts only between pieces. When several
+bursts have a piece ready for R, they take turns round-robin, one piece
+each.
+
+The port has four read line buffers, and a read piece is offered for
+admission only with one of them reserved. A buffer is free again after the
+last R beat of its piece. In the hn build a port can hold four tracker
+entries (its own and the pool of three), so every entry can carry a read.
+In the pool build a port can hold eight (its own and the pool of seven),
+but at most four of its read pieces are in the tracker at once, and the
+other entries can only carry its writes. The port itself keeps no entry
+back. How many it holds at once depends on how long each entry stays busy,
+because it gets at most one piece admitted per slot of 8 cycles. With
+every piece done in about 55 cycles it holds seven, and it reaches eight
+only when its pieces also wait in a same-line chain behind another
+port. We keep four because the bounds
+count only the port's own entry and a long burst cannot hold the buffers
+against other bursts (see below). Four more buffers in each of the eight
+pool ports would add 2 KiB of registers for throughput that only
+reclaimed slots could use.
 
 Admission and order
 ~~~~~~~~~~~~~~~~~~~
 
-Read pieces enter admission in AR order, burst after burst, and write pieces
-in the order they become complete, which is AW order. When both directions
-have a piece ready, the port alternates between them. A piece waits in the
-port while the port already has a piece of the same line in the tracker,
-from its offer to its response. The pieces behind it in the same direction
-wait as well, but the other direction goes on.
+The port offers one piece at a time to admission, in the order in which
+the pieces became ready. A piece is ready in these cycles:
+
+* the first piece of a read burst two cycles after its AR handshake, or,
+  when an older read of the same ID still has pieces to offer, in the
+  cycle after that read offered its last piece
+* every later piece of a read burst in the cycle after the piece before it
+  was offered
+* a write piece in the cycle after its last W beat was accepted, or in the
+  cycle after the piece before it in its burst was offered, whichever is
+  later
+
+Offered means taken into the port's offer register, which is when the
+piece starts to wait for admission. Write pieces are always offered in W
+order, which is AW order. When a read piece and a write piece become ready
+in the same cycle, the read goes first. The order of read pieces that
+become ready in the same cycle is free.
+
+The oldest ready piece keeps its turn until it can be offered. It waits
+while the port already has a piece of the same line in the tracker (from
+that piece's offer to its response), while no read buffer is free for a
+read, and while the offer register is full. Nothing behind it is offered
+in the meantime, so the order never depends on the lines.
+
+A burst thus goes to the back after each of its pieces, so between two
+pieces of one burst every other burst of the port offers at most one
+piece. A long burst therefore streams through admission while the other
+bursts keep moving, whatever their IDs. For example, with a 64-piece INCR
+read of ID 1 outstanding and a one-line read of ID 2 arriving, the
+one-line read is offered after at most one more piece of the long read.
+Bursts of one ID never interleave in the offer, because a younger read
+waits for the older one and writes go in W order. Two bursts of one piece
+each are offered in the order of the cycles above, and the pieces of other
+bursts can come between them but never change that order.
 
 A transaction is snoopable when ``AxUSER[0]`` and ``AxCACHE[1]`` are both
 set and its region is shareable. In the pool build nothing is snoopable.
@@ -1222,7 +1267,11 @@ itself.
 Responses keep AXI order within an ID. The R beats of the bursts of one ID
 come in AR order and their B responses in AW order. Different IDs may
 complete in any order, and reads and writes are not ordered against each
-other. A write piece is answered once its line is in the SLC or in the
+other. Two reads of different IDs that are outstanding at the same time
+are not ordered even on one line. The older one can see an older version
+of the line and still complete after the younger one. A read is ordered
+after an earlier read of the port only when both have the same ID or its
+AR handshake comes after the last R beat of the earlier one. A write piece is answered once its line is in the SLC or in the
 memory write queue, so a later DRAM write error is reported through
 ``IRQ_STATUS[2]`` and the log, not on B. AxLOCK, AxPROT and AxQOS are
 ignored, so an exclusive access is done as a normal one and answered OKAY.
@@ -1289,9 +1338,9 @@ Latency of bursts
 Latency is stated per piece and per burst. The latency monitors count each
 piece as one transaction of the port, from its eligibility to its last
 response beat leaving the home, which is its tracker response or the fourth
-read data beat into the port. `Latency bound <latency.rst>`_ gives the bound
-of one piece and of a burst of N pieces, which holds when the master keeps
-its W beats coming and takes R and B without a stall.
+read data beat into the port. `Latency bound <latency.rst>`_ (AXI bursts)
+gives the bound of one piece and of a burst of N pieces, and the figures that
+bound a burst from the pins.
 
 DRAM master
 -----------
@@ -2169,13 +2218,15 @@ requests can meet on one address or resource.
        waits for a write-back's response before a new request to the line.
    * - One AXI port, a piece to a line it already has in the tracker
      - The piece waits in the port until the earlier one has its response.
-       Later pieces in the same direction wait behind it.
+       Every later piece of the port waits behind it, in both directions.
    * - One WRAP burst, two pieces on one line
      - The second piece is admitted after the first has its response, so
        its beats override the first piece's beats on the same bytes.
    * - One AXI port, two bursts in the same direction on one line
-     - Executed in AR order for reads and AW order for writes, whatever
-       their IDs.
+     - Writes are executed in AW order. Reads of one ID are executed in AR
+       order, and reads of different IDs in the order their pieces are
+       offered, which can differ from AR order while one of them has
+       several pieces.
    * - One AXI port, a read and a write to the same address in flight
      - Order free, as AXI has no order between its read and write channels.
    * - Two AXI ports, or an AXI port and a cluster, on one line

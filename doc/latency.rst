@@ -761,27 +761,98 @@ AXI bursts
 An AXI port sends each burst to the tracker as pieces, one per run of beats
 in one line, and every bound above is the bound of one piece. The monitors
 count pieces too, so ``MAX_LATENCY`` and ``OVER_COUNT`` of an AXI port are
-per piece. A burst of ``N`` pieces is bounded by chaining its pieces. The
-next piece is eligible at most ``R`` cycles (the retire allowance in
-`Measuring at the pins`_) after the last response beat of the one before,
-because that is when the port's reserved entry is free again. With the
-other direction of the port idle, the last response beat of the burst comes
-at most
+per piece. A burst of ``N`` pieces is bounded by counting the pieces the
+port offers while the burst is in progress.
+
+We call the time from the eligibility of one piece of the port to the
+eligibility of the next piece the port offers a turn. A turn takes at most
 
 .. code-block:: text
 
-   T(N) = N * L(r) + (N - 1) * R
+   U(r) = L(r) + max(R, D)
+   D    = 4 * (m + 1) + 2
 
-cycles after its first piece became eligible. While the port also has
-pieces of the other direction to offer, it alternates, so up to ``N - 1``
-pieces of that direction can come between ours and the bound is
-``T(2N - 1)``. For a read, the R beats of the last piece follow at one per
-cycle when the master keeps ``io_r_ready_i`` high.
+cycles. The piece is answered within ``L(r)``, taken as the largest bound
+over the regions of the lines of every piece the port offers while the
+burst is in progress, which are the lines of the burst and of the ``K``
+other bursts below. ``Wp`` is part of it only where some requester writes
+that region partially. A line in no region is answered with its error at
+most ``W(r) + A + S`` cycles after eligibility. The port's own entry is
+free again at most ``R`` cycles after that (the retire allowance in
+`Measuring at the pins`_), and the next piece is already in the offer
+register. A next read piece may also wait for a read buffer. Every piece
+the port has in the tracker has been answered by then, so the R channel
+frees all four buffers within ``D`` cycles, where ``m`` is the largest
+number of beats in one piece of the burst and of the ``K`` other bursts
+(4 for 16-byte beats, 64 for 1-byte beats). A next write piece may wait
+for its W beats, which take at most ``m + 2`` cycles once a write buffer is free.
+With 16-byte beats ``D`` is 22, which is less than ``R``, so
+``U(r) = L(r) + R``.
+
+The port offers pieces in the order they became ready, and a burst goes
+to the back after each piece (interface specification, Admission and
+order), so between two pieces of a burst every other burst offers at most
+one piece. Let ``K`` be the number of
+other bursts of the port, reads and writes, that are outstanding at some
+time while ours is, at most 15. The last response beat of a read burst
+leaves the home at most
+
+.. code-block:: text
+
+   T(N) = (N - 1) * (K + 1) * U(r) + L(r)
+
+cycles after its first piece became eligible. With ``K`` = 0 this is
+``N * L(r) + (N - 1) * R`` for 16-byte beats. A write burst can lose one
+more turn per piece, because its next piece is not ready while it still
+takes its W beats, and the pieces that become ready in the meantime go
+first. Its bound is
+
+.. code-block:: text
+
+   T(N) = (N - 1) * (K + 2) * U(r) + L(r)
+
+when the master gives every W beat as soon as the port takes it. A burst
+of one piece has ``T(1) = L(r)`` whatever else the port is doing.
+
+Before its first piece a burst waits for the turns of the other bursts.
+When a read burst's AR handshake is in cycle ``t`` and no older read of its
+ID is outstanding, its first piece is eligible by cycle
+``t + 4 + (K + 1) * U(r)``. When the last W beat of a write burst's first
+piece is accepted in cycle ``t_w`` and no older write is outstanding on the
+port, its first piece is eligible by cycle ``t_w + 3 + (K + 1) * U(r)``.
+When older writes are outstanding, ``t_w + 3`` is replaced by the later of
+``t_w + 3`` and the B handshake of the youngest older write, because write
+pieces are offered in W order. A younger read of the same ID starts its
+first piece only after the older one has offered its last.
+
+A verifier can bound a whole burst from the pins with these figures. With
+``io_r_ready_i`` and ``io_b_ready_i`` held high and every W beat given in
+the cycle the port can take it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Burst
+     - Latest last response on the pins
+   * - Read, AR handshake in cycle ``t``
+     - ``t + 4 + (K + 1) * U(r) + T(N) + 2 + 3 * (m + 1) + n``, where ``n``
+       is the number of beats of its last piece. The ``3 * (m + 1)`` cycles
+       are the R beats of up to three buffered pieces of other bursts that
+       can go first.
+   * - Write, last W beat of its first piece in cycle ``t_w``
+     - B in cycle ``t_w + 3 + (K + 1) * U(r) + T(N) + 2 + K``. The last ``K``
+       cycles are the B responses of other bursts that can go first.
 
 For example, AXI port 0 in a private region has ``L`` = 1763 and ``R`` =
-1059. A 256-beat INCR read of 16-byte beats is 64 pieces, so its last line
-reaches the port at most 64 x 1763 + 63 x 1059 = 179,549 cycles after its
-first piece became eligible, and its four R beats follow at one per cycle.
+1059, so ``U`` = 2822 with 16-byte beats. A 256-beat INCR read of 16-byte
+beats is 64 pieces. Alone on the port (``K`` = 0) its last line reaches the
+port at most 63 x 2822 + 1763 = 179,549 cycles after its first piece became
+eligible, and with one other burst outstanding (``K`` = 1) at most 2 x 63 x
+2822 + 1763 = 357,335 cycles. A one-line read of another ID that arrives
+behind it sees ``K`` = 1 and ``T(1)`` = 1763, so its last R beat is on the
+pins at most 4 + 2 x 2822 + 1763 + 2 + 15 + 4 = 7,432 cycles after its AR
+handshake, instead of waiting for the 64 pieces.
 
 Measuring at the pins
 ---------------------
@@ -790,9 +861,9 @@ The monitors measure from eligibility to the cycle the last response beat
 leaves the home, as the interface specification defines (Measured latency).
 A testbench can bound each transaction from the pins, with the cycle
 offsets of the interface specification (Measured latency). The start is
-never before the request is complete at the port plus 3 cycles for a
-cluster request, 2 after the last write-back data beat, 3 after an AXI AR
-handshake and 2 after the last W beat of an AXI write piece. The end is the last response beat on the
+never before the request is complete at the port plus 4 cycles for a
+cluster request, 3 after the last write-back data beat, 4 after an AXI AR
+handshake and 3 after the last W beat of an AXI write piece. The end is the last response beat on the
 pins.
 For a stricter start the latency tests also take the latest of these
 cycles:
