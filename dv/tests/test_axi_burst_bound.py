@@ -5,7 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from lib.axi_bursts import PortWatch, attach, burst_bounds, burst_image, check_burst_bounds, piece_bound
+from lib.axi_bursts import PortWatch, attach, burst_bounds, burst_image, check_burst_bounds, piece_bound, port_retire
 from lib.burst_traffic import BurstTraffic
 from lib.steps import shared_line, start
 from lib.traffic import ClusterTraffic
@@ -83,7 +83,8 @@ async def test_axi_burst_bound(dut):
         agent.stopped = True
     for task in tasks:
         await task
-    rows = burst_bounds(watch, lambda line: piece_bound(env, FIRST_IO_REQUESTER + PORT, line, partial_writes=True))
+    rows = burst_bounds(watch, lambda line: piece_bound(env, FIRST_IO_REQUESTER + PORT, line, partial_writes=True),
+                        port_retire(env, FIRST_IO_REQUESTER + PORT))
     for row in rows:
         if row.record.ident == 1:
             env.log.info(f"T({row.pieces}) with K = {row.others}: {row.latency} of {row.bound} cycles, "

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from lib.axi_bursts import PortWatch, attach, burst_bounds, burst_image, check_burst_bounds, piece_bound
+from lib.axi_bursts import PortWatch, attach, burst_bounds, burst_image, check_burst_bounds, piece_bound, port_retire
 from lib.burst_traffic import BurstTraffic
 from lib.pool_env import NUM_PORTS, SHARED_BASE, PoolEnv, line_at, pool_regions
 from model.axi_burst import INCR, Burst
@@ -62,7 +62,8 @@ async def test_axi_pool_burst_bound(dut):
         agent.stopped = True
     for task in tasks:
         await task
-    rows = burst_bounds(watch, lambda line: piece_bound(env, PORT, line, partial_writes=True, pool=True))
+    rows = burst_bounds(watch, lambda line: piece_bound(env, PORT, line, partial_writes=True, pool=True),
+                        port_retire(env, PORT, pool=True))
     for row in rows:
         if row.record.ident == 1:
             env.log.info(f"T({row.pieces}) with K = {row.others}: {row.latency} of {row.bound} cycles, "

@@ -4,7 +4,8 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from lib.axi_bursts import PortWatch, attach, burst_bounds, burst_image, check_burst_bounds, check_finished, \
-    check_offer_order, check_out_of_order, fill_beats, log_dram_reads, long_read_with_short_bursts, piece_bound
+    check_offer_order, check_out_of_order, fill_beats, log_dram_reads, long_read_with_short_bursts, piece_bound, \
+    port_retire
 from lib.pool_env import NO_FILL_BASE, UNMAPPED_BASE, PoolEnv, line_at, pool_regions, private_line
 from model.axi_burst import INCR, Burst
 from model.encodings import address_of, line_of
@@ -39,7 +40,8 @@ async def test_axi_pool_long_read_streams(dut):
     long_record, shorts = await long_read_with_short_bursts(
         env, drivers[STREAM_PORT], [private_line(STREAM_PORT, index) for index in range(64)],
         [private_line(STREAM_PORT, 64 + index) for index in range(64)], line_of(UNMAPPED_BASE), seed=281)
-    rows = burst_bounds(watch, lambda line: piece_bound(env, STREAM_PORT, line, pool=True))
+    rows = burst_bounds(watch, lambda line: piece_bound(env, STREAM_PORT, line, pool=True),
+                        port_retire(env, STREAM_PORT, pool=True))
     check_burst_bounds(env, rows, f"io{STREAM_PORT}")
     check_offer_order(env, watch, dram_log, long_record, shorts)
     check_out_of_order(env, f"io{STREAM_PORT}", long_record, shorts)

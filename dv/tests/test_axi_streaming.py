@@ -3,7 +3,8 @@
 import cocotb
 
 from lib.axi_bursts import PortWatch, attach, burst_bounds, check_burst_bounds, check_offer_order, \
-    check_out_of_order, log_dram_reads, long_read_with_short_bursts, piece_bound
+    check_out_of_order, log_dram_reads, long_read_with_short_bursts, piece_bound, \
+    port_retire
 from lib.registers import RegionSetting
 from lib.steps import UNMAPPED_BASE, standard_regions, start
 from model.encodings import FIRST_IO_REQUESTER, line_of
@@ -35,7 +36,8 @@ async def test_axi_long_read_streams(dut):
     long_record, shorts = await long_read_with_short_bursts(env, drivers[PORT], range(base, base + 64),
                                                             range(base + 64, base + 128), line_of(UNMAPPED_BASE),
                                                             seed=251)
-    rows = burst_bounds(watch, lambda line: piece_bound(env, FIRST_IO_REQUESTER + PORT, line))
+    rows = burst_bounds(watch, lambda line: piece_bound(env, FIRST_IO_REQUESTER + PORT, line),
+                        port_retire(env, FIRST_IO_REQUESTER + PORT))
     check_burst_bounds(env, rows, f"io{PORT}")
     check_offer_order(env, watch, dram_log, long_record, shorts)
     check_out_of_order(env, f"io{PORT}", long_record, shorts)

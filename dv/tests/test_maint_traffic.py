@@ -4,11 +4,11 @@ import random
 
 import cocotb
 
-from lib.latency import ADMISSION, BACK_INVALIDATION, HOLD, MAINTENANCE_HOLD, RETIRE_ALLOWANCE, WRITE_QUEUE_WAIT
+from lib.bounds import line_bound, reset_table, retire_allowance
 from lib.maint import DONE, UNTIL_STOPPED, Maintenance, by_address, region_walk, way_walk
 from lib.steps import best_effort_line, expect_equal, final_image, shared_line, start
 from lib.traffic import ClusterTraffic, IoTraffic
-from model.encodings import FRAME_CYCLES, LINE_BYTES, NUM_CLUSTERS, NUM_IO_PORTS, Req, State, address_of
+from model.encodings import FRAME_CYCLES, LINE_BYTES, MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, Req, State, address_of
 from model.maint_model import BY_ADDRESS, MaintOp
 
 COMMANDS = 8
@@ -16,12 +16,6 @@ MAX_RANGE = 6
 WALK_SETS = 256
 SET_READ_CYCLES = 3
 
-# One engine line operation on these lines, from eligibility to completion.
-# The engine owns slot 31 alone, every cluster and AXI port can reach the
-# lines and the AXI ports write them partially, so W = 255 and
-# P = 8, and Wp counts once.
-ENGINE_LINE_BOUND = (FRAME_CYCLES - 1 + ADMISSION + (NUM_CLUSTERS + NUM_IO_PORTS) * HOLD + BACK_INVALIDATION
-                     + MAINTENANCE_HOLD + WRITE_QUEUE_WAIT)
 # The first line is offered two cycles after the start write and done rises
 # two edges after the last line completes. In the worst case each line waits
 # for the one before to free the engine's reserved tracker entry.
@@ -51,8 +45,13 @@ def random_command(rng, lines, read_only):
     return way_walk(rng.choice((MaintOp.SLC_CLEAN_WAYS, MaintOp.SLC_CLEAN_INVALID_WAYS)), ways)
 
 
-def command_bound(lines):
-    return COMMAND_EDGES + lines * (ENGINE_LINE_BOUND + RETIRE_ALLOWANCE)
+def command_bound(env, line, lines):
+    """One engine line operation on these lines, from eligibility to
+    completion, with Wp once because the AXI ports write them partially, and
+    the retire allowance before the next line."""
+    _, region = env.model.region_for(line)
+    engine = line_bound(MAINT_REQUESTER, region, reset_table(), env.model.regions, write_queue=True)
+    return COMMAND_EDGES + lines * (engine + retire_allowance(MAINT_REQUESTER, env.model.regions))
 
 
 @cocotb.test()
@@ -100,8 +99,8 @@ async def test_maint_traffic(dut):
         expect_equal(env, f"{what}: errors", errors, 0)
         if command.op in BY_ADDRESS:
             expect_equal(env, f"{what}: lines", count, command.last - command.first + 1)
-            if cycles > command_bound(count):
-                env.fail(f"{what} took {cycles} cycles, over {command_bound(count)} for {count} lines")
+            if cycles > command_bound(env, lines[0], count):
+                env.fail(f"{what} took {cycles} cycles, over {command_bound(env, lines[0], count)} for {count} lines")
         elif cycles < WALK_SETS * SET_READ_CYCLES:
             env.fail(f"{what} took {cycles} cycles, under three cycles for each of {WALK_SETS} sets")
         lines_done += count

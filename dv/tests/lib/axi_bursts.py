@@ -12,8 +12,7 @@ from model.axi_burst import FIXED, INCR, PAGE_BYTES, WRAP, Burst, beat_data, bur
     model_read_burst, model_write_burst
 from model.encodings import BEAT_BYTES, LINE_BYTES, MAINT_REQUESTER, NUM_SLOTS, AxiResp, address_of, line_of, merge
 
-from .latency import ADMISSION, HOLD, MAINTENANCE_HOLD, OTHER_REQUESTERS, RETIRE_ALLOWANCE, SERVICE, \
-    WRITE_QUEUE_WAIT, line_bound, reset_table, slot_wait
+from .bounds import HN, POOL, line_bound, pool_reset_table, reset_table, retire_allowance
 from .registers import STATUS, STATUS_INIT_DONE
 
 PROT = 0b010
@@ -635,18 +634,18 @@ def piece_bound(env, requester, line, partial_writes=False, pool=False):
     back-invalidation in a shareable region of the hn build, and Wp where
     the test writes the region partially. A line outside the requester's
     reach is answered after admission and service alone."""
-    table = [MAINT_REQUESTER if slot == NUM_SLOTS - 1 else slot % POOL_PORTS for slot in range(NUM_SLOTS)] \
-        if pool else reset_table()
+    build = POOL if pool else HN
+    table = pool_reset_table() if pool else reset_table()
     _, region = env.model.region_for(line)
     if region is None or not (region.host_mask >> requester) & 1:
-        return line_bound(requester, None, table)
-    if not pool:
-        return line_bound(requester, region, table, partial_writes)
-    others = bin(region.host_mask & OTHER_REQUESTERS & ~(1 << requester)).count("1")
-    terms = others * HOLD + (WRITE_QUEUE_WAIT if partial_writes else 0)
-    if (region.host_mask >> MAINT_REQUESTER) & 1:
-        terms += MAINTENANCE_HOLD
-    return slot_wait(table, requester) + ADMISSION + terms + SERVICE
+        return line_bound(requester, None, table, env.model.regions, build)
+    return line_bound(requester, region, table, env.model.regions, build, write_queue=partial_writes)
+
+
+def port_retire(env, requester, pool=False):
+    """R of an AXI port: how long its entry may stay busy after a piece's
+    last response beat."""
+    return retire_allowance(requester, env.model.regions, POOL if pool else HN)
 
 
 @dataclass
@@ -658,17 +657,18 @@ class BurstBound:
     bound: int
 
 
-def burst_bounds(watch, bound_of, since=0):
+def burst_bounds(watch, bound_of, retire, since=0):
     """Every finished burst of a port from the cycle since, against its
     bound at the pins (latency bound, AXI bursts). bound_of(line) gives L
-    of a piece on that line. A turn takes U = L + max(46, 4 (m + 1) + 2).
+    of a piece on that line, and retire is the port's R. A turn takes
+    U = L + max(R, 4 (m + 1) + 2).
     A read with its AR in cycle t ends by
-    t + 3 + (K + 1) U + T(N) + 2 + 3 (m + 1) + n, with
+    t + 4 + (K + 1) U + T(N) + 2 + 3 (m + 1) + n, with
     T(N) = (N - 1) (K + 1) U + L. A write whose first piece has its last W
-    beat in cycle t_w ends by t_w + 2 + (K + 1) U + T(N) + 2 + K, with
+    beat in cycle t_w ends by t_w + 3 + (K + 1) U + T(N) + 2 + K, with
     T(N) = (N - 1) (K + 2) U + L. L is the largest over the lines of the
     burst and of the K others outstanding with it, and m the longest piece
-    among them. With older writes outstanding, t_w + 2 becomes the later of
+    among them. With older writes outstanding, t_w + 3 becomes the later of
     that and the B of the youngest older write. A read behind an older read
     of its ID starts at the later of t and that read's last beat."""
     rows = []
@@ -681,7 +681,7 @@ def burst_bounds(watch, bound_of, since=0):
         pieces = record.burst.pieces()
         longest = max(count for member in group for _, _, count in member.burst.pieces())
         worst = max(bound_of(line) for member in group for line in member.burst.lines())
-        turn = worst + max(RETIRE_ALLOWANCE, 4 * (longest + 1) + 2)
+        turn = worst + max(retire, 4 * (longest + 1) + 2)
         count = len(others)
         turns = count + 1 if record.kind == "read" else count + 2
         whole = (len(pieces) - 1) * turns * turn + worst
@@ -689,11 +689,11 @@ def burst_bounds(watch, bound_of, since=0):
             ahead = [other.end for other in watch.bursts if other.kind == "read" and other.ident == record.ident
                      and other.start < record.start]
             start = max([record.start] + [end for end in ahead if end is not None])
-            limit = 3 + (count + 1) * turn + whole + 2 + 3 * (longest + 1) + pieces[-1][2]
+            limit = 4 + (count + 1) * turn + whole + 2 + 3 * (longest + 1) + pieces[-1][2]
         else:
             ahead = [other.end for other in watch.bursts if other.kind == "write" and other.start < record.start]
             start = record.w_cycles[pieces[0][2] - 1]
-            eligible = max([start + 2] + [end for end in ahead if end is not None])
+            eligible = max([start + 3] + [end for end in ahead if end is not None])
             limit = eligible - start + (count + 1) * turn + whole + 2 + count
         rows.append(BurstBound(record, count, len(pieces), record.end - start, limit))
     return rows
