@@ -6,7 +6,8 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from lib.env import SEED_STRIDE
-from lib.latency import ADMISSION_SLACK, CLUSTER_ELIGIBLE, PIN_DELAY, RETIRE_ALLOWANCE, line_bound, reset_table
+from lib.bounds import retire_allowance
+from lib.latency import ADMISSION_SLACK, CLUSTER_ELIGIBLE, PIN_DELAY, line_bound, reset_table
 from lib.registers import ALL_REQUESTERS, CLUSTERS, MAX_LATENCY, MONITOR_STRIDE, RegionSetting
 from lib.steps import expect_equal, expect_outcome, start
 from lib.traffic import IoTraffic
@@ -206,16 +207,17 @@ class Admission:
         earlier = [(other, other_tc) for other_cluster, other, other_tc in self.records
                    if other_cluster == cluster and other.issue_cycle < txn.issue_cycle]
         start = txn.complete_cycle + CLUSTER_ELIGIBLE
+        retire = retire_allowance(cluster, self.env.model.regions)
         if earlier:
             previous = max(earlier, key=lambda item: item[0].issue_cycle)[0]
             start = max(start, self.ar(previous)[0] + ADMISSION_SLACK)
-        retires = sorted(other.end_cycle + RETIRE_ALLOWANCE for other, _ in earlier)
+        retires = sorted(other.end_cycle + retire for other, _ in earlier)
         if len(retires) >= 2:
             start = max(start, retires[-2] + ADMISSION_SLACK)
         if time_critical:
             arvalid, _ = self.ar(txn)
             if 1 in self.limits_between(txn.issue_cycle, arvalid, cluster):
-                critical = [other.end_cycle + RETIRE_ALLOWANCE for other, other_tc in earlier if other_tc]
+                critical = [other.end_cycle + retire for other, other_tc in earlier if other_tc]
                 if critical:
                     start = max(start, max(critical) + ADMISSION_SLACK)
         return start
@@ -225,7 +227,7 @@ class Admission:
         worst = {}
         for cluster, txn, time_critical in self.records:
             _, region = env.model.region_for(txn.line)
-            bound = line_bound(cluster, region, table)
+            bound = line_bound(cluster, region, table, env.model.regions)
             latency = txn.end_cycle - PIN_DELAY - self.start_bound(cluster, txn, time_critical)
             if latency > bound:
                 env.fail(f"cluster {cluster} read of {txn.line:#x} took {latency} cycles, bound {bound}")

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from lib.latency import ADMISSION, MAINTENANCE_HOLD, RETIRE_ALLOWANCE
+from lib.bounds import HN, TERMS, class_waits, hold_paths, retire_allowance
 from lib.maint import BUSY, DONE, MAINT_LINES, UNTIL_STOPPED, BusyOwners, Maintenance, by_address, cluster_table, \
     wait_for_slot
 from lib.registers import IDLE_SLOTS, MAX_LATENCY, MONITOR_STRIDE, RECLAIMED_SLOTS
@@ -20,10 +20,20 @@ OWN_SLOT_FRAMES = 3
 SAMPLE_SLOT = NUM_SLOTS // 2
 ENGINE_SLOT = NUM_SLOTS - 1
 
-# With nobody else eligible every slot is reclaimed for the engine, so one
-# line operation waits at most for the next slot start, then admission, its
-# hold on the line and the retire allowance of its tracker entry
-IDLE_LINE_BOUND = SLOT_CYCLES - 1 + ADMISSION + MAINTENANCE_HOLD + RETIRE_ALLOWANCE
+
+def engine_hold(regions):
+    return max(hold_paths(class_waits(urgent, regions, HN), HN.entries(MAINT_REQUESTER)).maintenance_hold
+               for urgent in (True, False))
+
+
+def idle_line_bound(regions):
+    """With nobody else eligible every slot is reclaimed for the engine, so
+    one line operation waits at most for the next slot start, then
+    admission, its hold on the line and the retire allowance of its tracker
+    entry."""
+    return SLOT_CYCLES - 1 + TERMS.admission + engine_hold(regions) + retire_allowance(MAINT_REQUESTER, regions)
+
+
 # The first line is offered, and eligible, two cycles after the start write
 OFFER_DELAY = 2
 
@@ -120,7 +130,7 @@ async def test_maint_no_slot(dut):
     # The owners stop: every slot is reclaimed and the rest of the command runs
     await owners.stop()
     freed = env.cycle
-    limit = 2 * SLOT_CYCLES + (COMMAND_LINES - held) * IDLE_LINE_BOUND
+    limit = 2 * SLOT_CYCLES + (COMMAND_LINES - held) * idle_line_bound(env.model.regions)
     await maint.wait_done(limit=limit)
     env.log.info(f"{owners.requests} owner requests, command done {maint.watch.cycle - freed} cycles after "
                  f"the owners stopped")
@@ -139,7 +149,8 @@ async def test_maint_no_slot(dut):
     # The first line waited from its offer to the first slot 31, and no
     # later line waited as long
     longest = await regs.read(MAX_LATENCY + MONITOR_STRIDE * MAINT_REQUESTER)
-    low, high = first_slot + 1 - eligible, first_slot + ADMISSION + MAINTENANCE_HOLD - eligible
+    low = first_slot + 1 - eligible
+    high = first_slot + TERMS.admission + engine_hold(env.model.regions) - eligible
     if not low <= longest <= high:
         env.fail(f"MAX_LATENCY[8] is {longest}, outside {low} to {high} for the first line's wait")
     env.log.info(f"MAX_LATENCY[8] {longest}, first line admitted {first_slot - eligible} cycles after its offer")

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from lib.latency import RETIRE_ALLOWANCE
+from lib.bounds import retire_allowance
 from lib.registers import COMPACK_TIMEOUT, REGION, REGION_STRIDE
 from lib.steps import UNMAPPED_BASE, best_effort_line, expect_equal, shared_line, standard_regions, start
 from model.encodings import Err, Req, line_of
@@ -62,14 +62,15 @@ async def settle(env, txns):
 
 async def region_busy_clears(env, txns):
     """REGION_BUSY reads 0 once the entries have retired, which is within
-    RETIRE_ALLOWANCE cycles of the last response and CompAck."""
+    the retire allowance of the last response and CompAck."""
     last = max(max(txn.end_cycle, txn.compack_cycle or 0) for txn in txns)
+    retire = retire_allowance(CLUSTER, env.model.regions)
     while True:
         busy = await env.regs.read(REGION_BUSY)
         if busy == 0:
             env.log.info(f"REGION_BUSY cleared {env.cycle - last} cycles after the last CompAck")
             return
-        if env.cycle > last + RETIRE_ALLOWANCE + 2:
+        if env.cycle > last + retire + 2:
             env.fail(f"REGION_BUSY still {busy:#x} {env.cycle - last} cycles after the last CompAck")
 
 
