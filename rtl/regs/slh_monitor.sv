@@ -172,18 +172,25 @@ module slh_monitor
   end
 
   // Event stage
+  // The scheduler flags a slot in the cycle after the slot starts, so the slot
+  // events skip this stage and fold in step with the others.
   logic [NumEvents-1:0][SnoopCountWidth-1:0] event_step_q;
+  logic [NumEvents-1:0][SnoopCountWidth-1:0] event_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_step_q <= '0;
     end else begin
-      event_step_q[EventFilterHits]     <= SnoopCountWidth'(filter_hit_i);
-      event_step_q[EventSnoopsSent]     <= snoops_sent_i;
-      event_step_q[EventBackInvals]     <= SnoopCountWidth'(back_inval_i);
-      event_step_q[EventReclaimedSlots] <= SnoopCountWidth'(slot_reclaimed_i);
-      event_step_q[EventIdleSlots]      <= SnoopCountWidth'(slot_spare_i);
+      event_step_q[EventFilterHits] <= SnoopCountWidth'(filter_hit_i);
+      event_step_q[EventSnoopsSent] <= snoops_sent_i;
+      event_step_q[EventBackInvals] <= SnoopCountWidth'(back_inval_i);
     end
+  end
+
+  always_comb begin
+    event_step = event_step_q;
+    event_step[EventReclaimedSlots] = SnoopCountWidth'(slot_reclaimed_i);
+    event_step[EventIdleSlots] = SnoopCountWidth'(slot_spare_i);
   end
 
   // Register updates
@@ -234,9 +241,9 @@ module slh_monitor
       end
       for (int i = 0; i < NumEvents; i++) begin
         logic [EventWidth:0] event_sum;
-        event_sum = {1'b0, event_count_q[i]} + (EventWidth + 1)'(event_step_q[i]);
+        event_sum = {1'b0, event_count_q[i]} + (EventWidth + 1)'(event_step[i]);
         if (clear_event[i]) begin
-          event_count_q[i] <= event_count_t'(event_step_q[i]);
+          event_count_q[i] <= event_count_t'(event_step[i]);
         end else begin
           event_count_q[i] <= event_sum[EventWidth] ? '1 : event_sum[EventWidth-1:0];
         end
@@ -299,6 +306,6 @@ module slh_monitor
 
   `SLH_COVER(two_done_same_cycle, $countones(done_q) > 1)
   `SLH_COVER(bound_violation, bound_violation_o)
-  `SLH_COVER(clear_while_counting, clear_event != '0 && event_step_q != '0)
+  `SLH_COVER(clear_while_counting, clear_event != '0 && event_step != '0)
 
 endmodule
