@@ -1033,15 +1033,13 @@ write-back and nothing else.
 A unique grant (UC, UD or UCE) is sent only after every snoop of the
 transaction has been answered. A grant of SC can be sent as soon as its data
 source is known. CleanShared and clean to outer cache complete when the SLC
-write is done. Clean to physical storage also writes the SLC line to DRAM
-and marks it clean, and its response waits for the DRAM write response.
-When the line is dirty in a cluster and in the SLC, the cluster data is
-merged into the SLC first and exactly one DRAM write follows. When nothing
-is dirty, an older write of the line can still be waiting in the memory
-write queue (an SLC victim, for example). The home then queues a write of
-the line with no byte strobes set, and the response waits for its write
-response, which DRAM returns only after every older write on the single
-write ID.
+write is done. Clean to physical storage also writes the dirty line to
+DRAM and marks the SLC way clean, and its response waits for the DRAM write
+response. When the line is dirty in a cluster and in the SLC, the cluster
+data goes into the SLC and exactly one DRAM write of it follows. When
+nothing is dirty, an older write of the line can still be waiting in the
+memory write queue (an SLC victim, for example), so the response waits for
+a persist token instead, as `Clean to physical storage`_ describes.
 
 Private regions
 ~~~~~~~~~~~~~~~
@@ -1278,10 +1276,22 @@ Such a burst is not split and nothing of it is admitted. A read returns
 beats, drops them and gets one SLVERR B. The burst still counts as
 outstanding and keeps AXI order within its ID.
 
-An error write piece changes nothing in memory, with one exception. A
-partial piece that needs the rest of its line from DRAM for an SLC fill, and
-gets a DRAM read error, still writes its strobed bytes to DRAM and answers
-SLVERR.
+An error write piece changes nothing in memory. A partial piece whose
+DRAM read fails is such a piece: its line keeps its old contents in the
+SLC and in DRAM, and it answers SLVERR.
+
+Partial writes
+~~~~~~~~~~~~~~
+
+A partial write piece is merged into the current line inside its tracker
+entry, and the whole line is then written into the SLC or, when the piece
+gets no SLC way, into the memory write queue. The current line comes from
+the owning cluster's dirty snoop data, else from the SLC, else from DRAM.
+So a partial piece that misses the SLC always reads its line from DRAM,
+whether or not it allocates a way. For example, a non-snoopable 4-byte
+write to 0x4008 in a region whose SLC way mask is empty reads line 0x4000
+from DRAM, replaces bytes 8 to 11 and queues the 64-byte line. If that DRAM
+read fails, nothing is written and the piece answers SLVERR.
 
 Latency of bursts
 ~~~~~~~~~~~~~~~~~
@@ -1296,31 +1306,95 @@ its W beats coming and takes R and B without a stall.
 DRAM master
 -----------
 
-Every DRAM burst is one line: INCR, four beats of 16 bytes, line aligned.
-Reads use the tracker entry as ARID, so up to 16 reads can be outstanding
-with different IDs. Every write uses AWID 0, so the controller applies them
-in order. Write strobes may be partial and the controller must honour them.
-The home never has a read and a write of the same line outstanding at DRAM
-together, so the controller may order reads and writes as it likes. The home
-keeps ``dram_b_ready_o`` high. It may hold ``dram_r_ready_o`` low for a few
-cycles while it returns a line from its write queue.
+Every DRAM burst is one line: INCR, four beats of 16 bytes, line aligned,
+with every write strobe set. Reads use the tracker entry as ARID, so up to
+16 reads can be outstanding with different IDs. Every write uses AWID 0, so
+the controller applies them in order. The home never has a read and a write
+of the same line outstanding at DRAM together, so the controller may order
+reads and writes as it likes. The home keeps ``dram_r_ready_o`` and
+``dram_b_ready_o`` high whenever it is out of reset.
 
-The design assumes that every read completes (last R beat) within 40 cycles
-of the first cycle of its ARVALID, and that every write response arrives
-within 40 cycles of the first cycle of its AWVALID. Cycles in which the home
-holds ``dram_r_ready_o`` low do not count. The testbench DRAM keeps that
-limit. If the controller is slower, every result is still correct, but
-the latency bounds no longer hold and the write queue can fill. A full write
-queue stalls the SLC victim path, and with it the transactions that need a
-victim.
+The controller must keep these rules, and the testbench DRAM checks them:
 
-A read of a line that has a write queued toward DRAM, or waiting in the SLC
-victim buffer, always returns the data of that write. It is answered from
-the queue when the queued line is whole, and otherwise after the write has
-reached DRAM. A DRAM read error
-(SLVERR or DECERR) gives the requester ``ErrData`` or SLVERR and leaves no
-copy in the SLC. A DRAM write error is logged with its address and sets
-``IRQ_STATUS[2]``.
+* ARREADY is asserted within one cycle of ARVALID while fewer than 16 reads
+  are outstanding.
+* AWREADY is asserted within one cycle of AWVALID while fewer than 16
+  writes are outstanding.
+* WREADY stays high while a write burst is open, that is from the first W
+  beat of a burst to its last.
+* Every read completes (last R beat) within 40 cycles of the first cycle of
+  its ARVALID.
+* Every write response arrives within 40 cycles of the first cycle of its
+  AWVALID.
+
+A read is outstanding from its AR handshake to its last R beat, and a write
+from its AW handshake to its B. If the controller is slower, every result
+is still correct, but the latency bounds no longer hold and the write queue
+can fill. A full write queue stalls the SLC victim path and the tracker's
+writes, and with them the transactions that need a victim or a write.
+
+Memory write queue
+~~~~~~~~~~~~~~~~~~
+
+Every line on its way to DRAM passes one in-order write queue of 32 whole
+lines: SLC victims, dirty back-invalidation data that misses the SLC, the
+copy of a clean to physical storage, and IO and cluster writes that find no
+SLC way. A write never leaves a partial line in the queue, because a
+partial IO write is merged into the whole line first (see `Partial
+writes`_). The queue issues AW and W in queue order, and a line leaves the
+queue at its B.
+
+A queued write waits to issue its AW while a DRAM read of its line is
+outstanding or waiting for its AR, so the rule above holds. Such a read can
+only be one whose data is no longer needed, because a read that finds its
+line queued is never sent to DRAM. The wait is at most the read's AR wait
+plus 40 cycles, and the queue is sized so that it absorbs the lines that
+arrive meanwhile under the slot budget.
+
+Reads of queued lines
+~~~~~~~~~~~~~~~~~~~~~
+
+A read of a line that has a write queued, or on its way from the SLC to the
+queue (in the SLC victim read stages or the victim buffer), is answered
+with the newest of those lines and never goes to DRAM. It never waits for a
+DRAM write response. A line still in the victim path is answered as soon as
+it reaches the queue, which takes at most the victim buffer's four lines
+plus the read stages. The queue returns a line to the tracker whole, in one
+cycle, on a path of its own, so DRAM read data is never held back by it.
+When several reads are ready in the same cycle, the one that waited longest
+goes first, one line per cycle.
+
+Clean to physical storage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A clean to physical storage that has a dirty line to copy (from a snoop or
+from the SLC) queues that line as a write, and completes at its B. When the
+snoop brings the dirty line, the same data is written into the SLC way and
+into the write queue in the same cycles, so the line is never read back
+from the SLC.
+
+With nothing dirty, the home queues a persist token instead. A token takes
+no room in the write queue and sends nothing to DRAM. It is placed behind
+every write that an earlier lookup has committed to the queue, including an
+SLC victim of any line that is still in the victim read stages or the
+victim buffer, and it completes in the cycle after the last of those writes
+has its B. Completions leave in token order, at most one per cycle.
+
+The clean answers an error when a DRAM write of its line fails before it
+completes. For a copied line that is the copy's own B. For a token it is
+the B of any older queued write of the same line. A cluster then gets
+``ErrNonData`` with state I, and the maintenance engine logs cause 1. Only
+the clean itself waits for its token or its copy. The line is handed on to
+the next transaction once the copy or the token is queued.
+
+DRAM errors
+~~~~~~~~~~~
+
+A DRAM read error (SLVERR or DECERR on any beat of the burst) gives the
+requester ``ErrData`` or SLVERR, leaves no copy in the SLC and changes no
+line. A DRAM write error is logged with its line and its response and sets
+``IRQ_STATUS[2]``. The line is not written again, and a later read of it
+returns what DRAM returns.
 
 Admission and regions
 ---------------------
@@ -1498,8 +1572,8 @@ the effect of each operation on a line in a shareable region.
      - Invalidate (3)
    * - Clean, or absent
      - No change
-     - No change. The response waits for every DRAM write of the line
-       queued before it (see `Request classes`_).
+     - No change. The response waits for every DRAM write queued before
+       it (see `Clean to physical storage`_).
      - Every cluster copy invalidated
      - Every cluster copy invalidated
    * - Dirty in a cluster (owner in UD or SD)
@@ -1537,8 +1611,8 @@ SLC allocates a way under the region's way mask and class like any write,
 and goes to the memory write queue when no way can be allocated. In a
 private region, and in the pool build, the filter is not used, so
 operations 0, 2 and 3 change nothing and operation 1 only writes a dirty
-SLC line to DRAM. Operation 1 still waits there for the DRAM writes of the
-line queued before it, as the request class does.
+SLC line to DRAM. Operation 1 still waits there for the DRAM writes
+queued before it, as the request class does.
 
 .. list-table:: SLC line operations
    :header-rows: 1
@@ -1678,7 +1752,7 @@ Errors
 A line operation fails when its line is in no enabled region (cause 3),
 when its region's host mask excludes requester 8 or one of its snoops
 times out (cause 2), or, for clean to physical storage, when DRAM answers
-its write with an error (cause 1). The cause is the ``resp_err_e`` value.
+its own write or an older queued write of its line with an error (cause 1). The cause is the ``resp_err_e`` value.
 A line operation that fails in admission has no effect on its line. A
 failure is counted in ``MAINT_ERRORS``, the first one of a command is
 logged in ``MAINT_ERROR_LO`` and ``MAINT_ERROR_HI``, ``error`` is set, and
@@ -2107,14 +2181,21 @@ requests can meet on one address or resource.
    * - Snoopable IO read of a line held UD
      - The cluster moves to SD and the IO read returns its data.
    * - Read of a line with a DRAM write queued or in the victim buffer
-     - The read sees the write, whether it is served from the queue or
-       waits for the write to reach DRAM.
+     - The read returns the newest of those lines, from the queue, and
+       never waits for a DRAM write response.
+   * - Partial IO write and a DRAM read error on its line
+     - Nothing is written, in the SLC or DRAM, and the piece answers
+       SLVERR.
    * - Clean to physical storage of a line dirty in a cluster and the SLC
-     - The cluster data is merged into the SLC, then exactly one DRAM write
-       follows. The response comes after its write response.
+     - The cluster data is written into the SLC and the write queue in the
+       same cycles, and exactly one DRAM write follows. The response comes
+       after its write response.
+   * - Clean to physical storage with nothing dirty, and an older write of
+       the line that fails at DRAM
+     - The clean waits for that write's B and answers an error.
    * - Request after a clean to physical storage on the same line
-     - It proceeds once the line is in the write queue, before the DRAM
-       write response. A later read sees the latest data.
+     - It proceeds once the copy or the persist token is queued, before
+       the DRAM write response. A later read sees the latest data.
    * - Maintenance line operation and another request, same line
      - Serialized in admission order like any two requesters. The engine
        keeps at most one line operation per line in flight.
