@@ -607,7 +607,8 @@ Opcodes 12 to 15 are illegal. Snoop opcodes (``snp_opcode_e``) are 0
      - OKAY
    * - 1
      - ``ErrData``
-     - DRAM read error
+     - DRAM read error, or a DRAM write error of a clean to physical
+       storage
      - SLVERR
    * - 2
      - ``ErrNonData``
@@ -1361,8 +1362,8 @@ DRAM write response. A line still in the victim path is answered as soon as
 it reaches the queue, which takes at most the victim buffer's four lines
 plus the read stages. The queue returns a line to the tracker whole, in one
 cycle, on a path of its own, so DRAM read data is never held back by it.
-When several reads are ready in the same cycle, the one that waited longest
-goes first, one line per cycle.
+When several reads are ready in the same cycle, those that already waited
+go first, lowest tracker entry first, one line per cycle.
 
 Clean to physical storage
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1382,8 +1383,8 @@ has its B. Completions leave in token order, at most one per cycle.
 
 The clean answers an error when a DRAM write of its line fails before it
 completes. For a copied line that is the copy's own B. For a token it is
-the B of any older queued write of the same line. A cluster then gets
-``ErrNonData`` with state I, and the maintenance engine logs cause 1. Only
+the B of any older queued write of the same line. The requester then gets
+``ErrData`` with state I, and the maintenance engine logs cause 1. Only
 the clean itself waits for its token or its copy. The line is handed on to
 the next transaction once the copy or the token is queued.
 
