@@ -7,6 +7,9 @@ from model.encodings import LINE_BYTES, AxiResp, initial_line, line_of
 
 READ_LIMIT = 40
 WRITE_LIMIT = 40
+# Acceptance rule of the DRAM contract
+MAX_OUTSTANDING = 16
+FULL_STROBE = (1 << 16) - 1
 
 
 @dataclass
@@ -54,9 +57,10 @@ class Pins:
 class DramModel:
     """Reads return their last beat and writes their response within the
     limits, counted from the first cycle of ARVALID or AWVALID. Cycles in
-    which the home holds RREADY low do not count. With stalls on, the
-    address and write data channels drop ready now and then, still inside
-    those limits."""
+    which the home holds RREADY low do not count. ARREADY and AWREADY come
+    within one cycle of VALID while fewer than 16 reads or writes are
+    outstanding, and WREADY stays high inside a burst. With stalls on, a
+    ready is low in the first cycle of VALID now and then."""
 
     def __init__(self, env, seed, stalls=False, read_limit=READ_LIMIT, write_limit=WRITE_LIMIT):
         self.env = env
@@ -82,6 +86,13 @@ class DramModel:
         self.exact_lines = set()
         self.slowest = False
         self.exact_latencies = []
+        # With at_limit set every read ends as late as the read limit and the
+        # reads ahead of it on R allow, which is exactly 40 cycles for a read
+        # that has the channel to itself. With late_writes every write
+        # response comes as late as the write limit allows.
+        self.at_limit = False
+        self.late_writes = False
+        self.checker = DramChecker(self)
         self.reset_state()
 
     def reset_state(self):
@@ -95,7 +106,9 @@ class DramModel:
         self.bursts = []
         self.first_beat = None
         self.responses = []
+        self.w_since = None
         self.ready = {"arready": 0, "awready": 0, "wready": 0}
+        self.checker.reset()
 
     def on_reset(self):
         """The controller is reset with the home. Completed writes stay in
@@ -124,6 +137,7 @@ class DramModel:
         wvalid = activity & 4
         rready = activity & 8
         bready = activity & 16
+        self.checker.sample(last, arvalid, awvalid, wvalid, rready, bready)
 
         if arvalid and self.ar_since is None:
             self.ar_since = last
@@ -141,7 +155,10 @@ class DramModel:
             self.aw_since = None
             self.pair()
 
+        if wvalid and self.w_since is None:
+            self.w_since = last
         if wvalid and self.ready["wready"]:
+            self.w_since = None
             self.accept_beat(last, pins.read("wdata"), pins.read("wstrb"), pins.read("wlast"))
 
         if self.current is not None and self.pins.last.get("rvalid"):
@@ -177,6 +194,8 @@ class DramModel:
         start = self.rng.randint(earliest, max(earliest, latest))
         if line in self.exact_lines:
             start = self.ar_since + self.read_limit - 3
+        elif self.at_limit:
+            start = None
         elif self.slowest:
             start = max(earliest, latest)
         resp = AxiResp.SLVERR if line in self.read_errors else AxiResp.OKAY
@@ -235,24 +254,47 @@ class DramModel:
         self.write_log.append((cycle, write.line, bytes(old)))
         latest = write.valid_since + self.write_limit - 1 - len(self.responses)
         write.due = self.rng.randint(cycle + 1, max(cycle + 1, latest))
-        if self.slowest:
+        if self.slowest or self.late_writes:
             write.due = max(cycle + 1, latest)
         self.responses.append(write)
 
+    def set_ready(self, name, room, owed):
+        """Ready is owed when VALID was already waiting in the last cycle, or
+        inside a write burst. Only a ready that is not owed may stall."""
+        ready = int(room)
+        if room and not owed and self.stalls and self.rng.random() < 0.25:
+            ready = 0
+        self.ready[name] = ready
+        self.pins.write(name, ready)
+
+    def schedule_edge(self):
+        """Place every waiting read as late as its limit allows, latest
+        deadline first, so that a read never pushes one behind it past the
+        limit. Cycles without RREADY so far move a read's deadline."""
+        following = None
+        waiting = sorted(self.reads, key=lambda read: read.valid_since + read.stalled, reverse=True)
+        for read in waiting:
+            end = read.valid_since + self.read_limit + read.stalled + self.stall_cycles
+            if following is not None:
+                end = min(end, following - 1)
+            read.start = end - 3
+            following = read.start
+
     def drive(self, cycle):
         pins = self.pins
-        for name in ("arready", "awready", "wready"):
-            ready = 1
-            if self.stalls and self.rng.random() < 0.25:
-                ready = 0
-            self.ready[name] = ready
-            pins.write(name, ready)
+        reads = len(self.reads) + (self.current is not None)
+        writes = len(self.addresses) + len(self.responses)
+        self.set_ready("arready", reads < MAX_OUTSTANDING, self.ar_since is not None)
+        self.set_ready("awready", writes < MAX_OUTSTANDING, self.aw_since is not None)
+        self.set_ready("wready", True, self.w_since is not None or bool(self.beats))
 
         if self.current is None:
+            if self.at_limit:
+                self.schedule_edge()
             oldest = {}
             for read in self.reads:
                 oldest.setdefault(read.ident, read)
-            due = [read for read in oldest.values() if read.start <= cycle]
+            due = [read for read in oldest.values() if read.start is not None and read.start <= cycle]
             if due:
                 self.current = min(due, key=lambda read: read.valid_since)
                 self.reads.remove(self.current)
@@ -273,3 +315,77 @@ class DramModel:
             pins.write("bresp", int(self.responses[0].resp))
         else:
             pins.write("bvalid", 0)
+
+
+class DramChecker:
+    """Rules of the DRAM master seen at the pins. A read is outstanding from
+    its first cycle of ARVALID to its last R handshake and a write from its
+    first cycle of AWVALID to its B handshake, both cycles included."""
+
+    def __init__(self, dram):
+        self.dram = dram
+        self.pins = dram.pins
+        self.whole_lines = False
+        self.rready_high = False
+        self.reset()
+
+    def reset(self):
+        self.reads = {}
+        self.writes = []
+        self.ar_waiting = None
+        self.aw_waiting = None
+        self.reads_checked = 0
+        self.writes_checked = 0
+
+    def fail(self, last, message):
+        self.dram.fail(f"cycle {last}: {message}")
+
+    def sample(self, last, arvalid, awvalid, wvalid, rready, bready):
+        pins = self.pins
+        ar_line = line_of(pins.read("araddr")) if arvalid else None
+        aw_line = line_of(pins.read("awaddr")) if awvalid else None
+        reading = set(self.reads.values())
+        if self.ar_waiting is not None:
+            reading.add(self.ar_waiting)
+        writing = set(self.writes)
+        if self.aw_waiting is not None:
+            writing.add(self.aw_waiting)
+
+        # New requests against what is outstanding
+        if arvalid and self.ar_waiting is None:
+            ident = pins.read("arid")
+            if ar_line in writing:
+                self.fail(last, f"read of {ar_line:#x} issued while a write of the line is outstanding")
+            if ident in self.reads:
+                self.fail(last, f"ARID {ident} reused while its read of {self.reads[ident]:#x} is outstanding")
+            self.reads_checked += 1
+        if awvalid and self.aw_waiting is None:
+            if aw_line in reading:
+                self.fail(last, f"write of {aw_line:#x} issued while a read of the line is outstanding")
+            self.writes_checked += 1
+        if arvalid and awvalid and ar_line == aw_line:
+            self.fail(last, f"read and write of {ar_line:#x} offered in the same cycle")
+        if wvalid and self.whole_lines and pins.read("wstrb") != FULL_STROBE:
+            self.fail(last, f"write beat with strobes {pins.read('wstrb'):#06x}")
+        if pins.last.get("bvalid") and not bready:
+            self.fail(last, "BREADY low while B is valid")
+        if self.rready_high and pins.last.get("rvalid") and not rready:
+            self.fail(last, "RREADY low while R is valid")
+
+        # Handshakes of this cycle
+        if arvalid:
+            if self.dram.ready["arready"]:
+                self.reads[pins.read("arid")] = ar_line
+                self.ar_waiting = None
+            else:
+                self.ar_waiting = ar_line
+        if awvalid:
+            if self.dram.ready["awready"]:
+                self.writes.append(aw_line)
+                self.aw_waiting = None
+            else:
+                self.aw_waiting = aw_line
+        if pins.last.get("rvalid") and rready and pins.last.get("rlast"):
+            self.reads.pop(pins.last.get("rid"), None)
+        if pins.last.get("bvalid") and bready and self.writes:
+            self.writes.pop(0)
