@@ -1321,8 +1321,8 @@ The controller must keep these rules, and the testbench DRAM checks them:
   are outstanding.
 * AWREADY is asserted within one cycle of AWVALID while fewer than 16
   writes are outstanding.
-* WREADY stays high while a write burst is open, that is from the first W
-  beat of a burst to its last.
+* WREADY stays high while a write burst is open, that is from its AW
+  handshake to its last W beat.
 * Every read completes (last R beat) within 40 cycles of the first cycle of
   its ARVALID.
 * Every write response arrives within 40 cycles of the first cycle of its
@@ -1343,7 +1343,9 @@ copy of a clean to physical storage, and IO and cluster writes that find no
 SLC way. A write never leaves a partial line in the queue, because a
 partial IO write is merged into the whole line first (see `Partial
 writes`_). The queue issues AW and W in queue order, and a line leaves the
-queue at its B.
+queue at its B. AW runs at most one line ahead of the W burst in progress,
+so W beats follow their AW closely and a write's B can come within the 40
+cycles of the rule above.
 
 A queued write waits to issue its AW while a DRAM read of its line is
 outstanding or waiting for its AR, so the rule above holds. Such a read can
@@ -1354,6 +1356,11 @@ arrive meanwhile under the slot budget.
 
 Reads of queued lines
 ~~~~~~~~~~~~~~~~~~~~~
+
+Reads are issued on AR in the order the tracker's lookups ask for them,
+except that time-critical reads (those of transactions in a time-critical
+region) go before the others. Within each class the entries take turns
+round-robin.
 
 A read of a line that has a write queued, or on its way from the SLC to the
 queue (in the SLC victim read stages or the victim buffer), is answered
