@@ -194,13 +194,13 @@ def model_read_burst(model, port, burst, snoopable, dram_errors=()):
     return result
 
 
-def model_write_burst(model, port, burst, beats, snoopable):
+def model_write_burst(model, port, burst, beats, snoopable, dram_errors=()):
     """Serve a write burst piece by piece in beat order."""
     result = BurstResult(fault=burst.fault())
     if result.fault:
         return result
     for line, data, strobe in line_pieces(burst, beats):
-        resp, outcome = model.io_write_line(port, line, data, strobe, snoopable)
+        resp, outcome = model.io_write_line(port, line, data, strobe, snoopable, dram_error=line in dram_errors)
         result.responses.append(resp)
         result.outcomes.append(outcome)
     return result

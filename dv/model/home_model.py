@@ -169,6 +169,8 @@ class HomeModel:
         self.snoop_count = 0
         self.late = set()
         self.dram_error = False
+        # Lines whose DRAM writes fail: DRAM keeps its old data
+        self.write_errors = set()
 
     # Reset and configuration
 
@@ -206,6 +208,10 @@ class HomeModel:
     def dram_line(self, line):
         return self.dram.get(line, self.initial(line))
 
+    def write_dram(self, line, data):
+        if line not in self.write_errors:
+            self.dram[line] = data
+
     def poc_line(self, line):
         """The value at the point of coherence: the SLC, else DRAM."""
         entry = self.slc.lookup(line)
@@ -231,16 +237,16 @@ class HomeModel:
         allocated, victim = self.slc.fill(line, merged, True, region, self.locked_ways)
         self.retire_victim(victim)
         if not allocated:
-            self.dram[line] = merged
+            self.write_dram(line, merged)
 
     def retire_victim(self, victim):
         if victim is not None and victim[2]:
-            self.dram[victim[0]] = victim[1]
+            self.write_dram(victim[0], victim[1])
 
     def clean_slc(self):
         """Write every dirty SLC line to DRAM, as a full SLC clean does."""
         for line, data in self.slc.dirty_lines().items():
-            self.dram[line] = data
+            self.write_dram(line, data)
             self.slc.lookup(line)[2] = False
 
     def image(self, lines):
@@ -301,7 +307,7 @@ class HomeModel:
                 if self.slc.lookup(victim.line):
                     self.write_poc(victim.line, answer.data, None)
                 else:
-                    self.dram[victim.line] = answer.data
+                    self.write_dram(victim.line, answer.data)
 
     def filter_entry(self, line, outcome):
         entry = self.filter.entry(line)
@@ -337,10 +343,12 @@ class HomeModel:
     def issue_evict(self, cluster, line):
         self.set_copy(cluster, line, State.I)
 
-    def cluster_request(self, cluster, opcode, line, late=(), dram_error=False):
+    def cluster_request(self, cluster, opcode, line, late=(), dram_error=False, write_error=False):
         """Serve one cluster request at its point of serialization. Clusters
-        in late miss the snoop contract on this request, and dram_error
-        makes its DRAM read fail."""
+        in late miss the snoop contract on this request, dram_error makes its
+        DRAM read fail, and write_error makes the DRAM write that a clean to
+        physical storage waits for fail (its own copy or an older queued
+        write of the line)."""
         opcode = Req(opcode)
         err, index, region = self.check_region(cluster, line)
         outcome = Outcome(region=index)
@@ -367,10 +375,24 @@ class HomeModel:
         if handler is None:
             raise NotImplementedError(f"{opcode.name} is not in this release")
         held = (self.copy_state(cluster, line), self.copy_data(cluster, line))
+        dram_before = self.dram.get(line)
         handler(cluster, line, region, outcome)
         if dram_error and outcome.dram_read:
             self.fail_dram_read(cluster, line, held, outcome)
+        if write_error and opcode == Req.CLEAN_PHYSICAL and outcome.err == Err.OKAY:
+            self.fail_persist(line, dram_before, outcome)
         return outcome
+
+    def fail_persist(self, line, dram_before, outcome):
+        """DRAM keeps what it had and the SLC way stays clean, so a later read
+        returns what DRAM returns once the SLC drops the line."""
+        outcome.err = Err.DATA
+        outcome.state = State.I
+        outcome.data = None
+        if dram_before is None:
+            self.dram.pop(line, None)
+        else:
+            self.dram[line] = dram_before
 
     def fail_dram_read(self, cluster, line, held, outcome):
         """The filter keeps what lookup wrote, but the requester gets ErrData,
@@ -554,7 +576,7 @@ class HomeModel:
         self.clean_shared(cluster, line, region, outcome)
         entry = self.slc.lookup(line)
         if entry is not None and entry[2]:
-            self.dram[line] = entry[1]
+            self.write_dram(line, entry[1])
             entry[2] = False
             outcome.persisted = True
 
@@ -611,7 +633,10 @@ class HomeModel:
             resp = AxiResp.SLVERR
         return resp, outcome
 
-    def io_write_line(self, port, line, data, strobe, snoopable):
+    def io_write_line(self, port, line, data, strobe, snoopable, dram_error=False):
+        """A partial piece is merged into the whole line (owner, else SLC,
+        else DRAM) before it is written. If it had to read DRAM and that read
+        fails, nothing is written and it answers SLVERR."""
         resp, index, region = self.io_check(port, line)
         outcome = Outcome(region=index)
         if resp != AxiResp.OKAY:
@@ -630,6 +655,11 @@ class HomeModel:
         if strobe != FULL_STROBE and base is not None:
             data = merge(base, data, strobe)
             strobe = FULL_STROBE
+        if strobe != FULL_STROBE and not self.slc.lookup(line):
+            outcome.dram_read = True
+            if dram_error:
+                outcome.err = Err.DATA
+                return AxiResp.SLVERR, outcome
         self.write_poc(line, data, region, strobe)
         return resp, outcome
 
@@ -647,7 +677,7 @@ class HomeModel:
             data += chunk[offset:offset + size]
         return bytes(data), responses, outcomes
 
-    def io_write(self, port, address, data, cache=0b0011, user=0):
+    def io_write(self, port, address, data, cache=0b0011, user=0, dram_errors=()):
         snoopable = self.snoopable(cache, user)
         responses, outcomes = [], []
         position = 0
@@ -655,7 +685,8 @@ class HomeModel:
             line_data = bytearray(LINE_BYTES)
             line_data[offset:offset + size] = data[position:position + size]
             strobe = ((1 << size) - 1) << offset
-            resp, outcome = self.io_write_line(port, line, bytes(line_data), strobe, snoopable)
+            resp, outcome = self.io_write_line(port, line, bytes(line_data), strobe, snoopable,
+                                               dram_error=line in dram_errors)
             responses.append(resp)
             outcomes.append(outcome)
             position += size
