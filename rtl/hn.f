@@ -41,6 +41,8 @@ rtl/core/slh_tracker_entry.sv
 rtl/core/slh_tracker.sv
 rtl/core/slh_snoop.sv
 rtl/core/slh_slc_data.sv
+rtl/core/slh_mem_persist.sv
+rtl/core/slh_mem_reads.sv
 rtl/core/slh_mem_port.sv
 rtl/maint/slh_maint_regs.sv
 rtl/maint/slh_maint_source.sv

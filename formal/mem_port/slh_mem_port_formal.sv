@@ -1,11 +1,11 @@
 // Proof wrapper of the memory port
 //
 // The tracker, the victim buffer and DRAM are free inputs, held only to what
-// each promises: a read goes to an entry whose last read has returned, DRAM
-// answers only bursts it was sent, four beats each, and B comes only after the
-// AW and the last W beat of its write. Lines are narrowed to LineBits bits, and
-// every write carries its queue sequence number in its data so that order can
-// be checked beat by beat.
+// each promises: a read goes to an entry whose last read has returned, one
+// clean to physical storage is open at a time, DRAM answers only bursts it was
+// sent, four beats each, and B comes only after the AW and the last W beat of
+// its write. Lines are narrowed to LineBits bits, and every write carries its
+// queue sequence number in its data so that order can be checked beat by beat.
 module slh_mem_port_formal
   import slh_pkg::*;
 #(
@@ -20,12 +20,13 @@ module slh_mem_port_formal
     input logic                           rd_valid_i,
     input logic [$clog2(UsedEntries)-1:0] rd_entry_i,
     input logic [           LineBits-1:0] rd_line_i,
+    input logic                           rd_urgent_i,
     input logic                           wr_valid_i,
     input logic [           LineBits-1:0] wr_line_i,
-    input logic [       BeatsPerLine-1:0] wr_beats_i,
+    input logic                           wr_persist_i,
+    input logic                           wr_token_i,
     input logic                           victim_valid_i,
     input logic [           LineBits-1:0] victim_write_line_i,
-    input logic [       BeatsPerLine-1:0] victim_write_beats_i,
 
     // Victim buffer
     input logic [VictimDepth+1:0]               buffer_line_valid_i,
@@ -73,24 +74,31 @@ module slh_mem_port_formal
   dram_r_t                      dram_r;
   logic                         push_wr;
 
-  function automatic mem_write_t make_write(logic [LineBits-1:0] line,
-                                            logic [BeatsPerLine-1:0] beats, seq_t seq);
+  // A token is a persist with no strobes and takes no sequence number
+  function automatic mem_write_t make_write(logic [LineBits-1:0] line, logic persist,
+                                            logic token, seq_t seq);
     mem_write_t write;
     write = '0;
+    write.kind = persist ? MemWritePersist : MemWriteNoAlloc;
     write.line = line_addr_t'(line);
+    write.strb = token ? '0 : '1;
     for (int b = 0; b < BeatsPerLine; b++) begin
       write.data[BeatWidth*b+:8] = {seq, 2'(b)};
-      write.strb[BeatBytes*b+:BeatBytes] = {BeatBytes{beats[b]}};
     end
     return write;
   endfunction
 
-  assign push_wr = wr_valid_i && wr_ready;
+  logic wr_taken;
+  logic wr_is_token;
+
+  assign wr_is_token = wr_persist_i && wr_token_i;
+  assign wr_taken = wr_valid_i && wr_ready;
+  assign push_wr = wr_taken && !wr_is_token;
 
   always_comb begin
-    rd = '{entry: entry_t'(rd_entry_i), line: line_addr_t'(rd_line_i)};
-    wr = make_write(wr_line_i, wr_beats_i, push_q);
-    victim = make_write(victim_write_line_i, victim_write_beats_i, push_q + seq_t'(push_wr));
+    rd = '{entry: entry_t'(rd_entry_i), line: line_addr_t'(rd_line_i), time_critical: rd_urgent_i};
+    wr = make_write(wr_line_i, wr_persist_i, wr_token_i, push_q);
+    victim = make_write(victim_write_line_i, 1'b0, 1'b0, push_q + seq_t'(push_wr));
     for (int v = 0; v < VictimDepth + 2; v++) begin
       victim_line[v] = line_addr_t'(buffer_line_i[v]);
     end
@@ -101,6 +109,8 @@ module slh_mem_port_formal
   // Port
   logic            rd_data_valid;
   mem_read_data_t  rd_data;
+  logic            queue_line_valid;
+  mem_queue_line_t queue_line;
   logic            wr_done_valid;
   mem_write_done_t wr_done;
   logic            dram_aw_valid;
@@ -122,6 +132,8 @@ module slh_mem_port_formal
       .rd_i               (rd),
       .rd_data_valid_o    (rd_data_valid),
       .rd_data_o          (rd_data),
+      .queue_line_valid_o (queue_line_valid),
+      .queue_line_o       (queue_line),
       .wr_valid_i         (wr_valid_i),
       .wr_i               (wr),
       .wr_ready_o         (wr_ready),
@@ -156,9 +168,8 @@ module slh_mem_port_formal
   );
 
   // Reference write queue, indexed by sequence number
-  logic        [WriteDepth-1:0][    LineBits-1:0] ref_line_q;
-  logic        [WriteDepth-1:0][BeatsPerLine-1:0] ref_beats_q;
-  beat_index_t                                    w_beat_q;
+  logic        [WriteDepth-1:0][LineBits-1:0] ref_line_q;
+  beat_index_t                                w_beat_q;
 
   logic                                           aw_fire;
   logic                                           w_fire;
@@ -218,9 +229,18 @@ module slh_mem_port_formal
   axi_w_t                  w_last_q;
   dram_ax_t                ar_last_q;
 
-  // Completion expected from the last B
-  logic                    b_seen_q;
-  logic     [LineBits-1:0] b_line_q;
+  // The open clean to physical storage: the sequence number it waits up to,
+  // and whether a write it waits for failed on its line
+  logic                    persist_open_q;
+  logic                    persist_token_q;
+  seq_t                    persist_target_q;
+  logic     [LineBits-1:0] persist_line_q;
+  logic                    persist_error_q;
+  logic                    b_error;
+  logic     [LineBits-1:0] b_line;
+
+  assign b_error = dram_b_resp_i != AxiRespOkay;
+  assign b_line  = ref_line_q[slot(b_q)];
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -238,15 +258,32 @@ module slh_mem_port_formal
       aw_wait_q <= 1'b0;
       w_wait_q <= 1'b0;
       ar_wait_q <= 1'b0;
-      b_seen_q <= 1'b0;
+      persist_open_q <= 1'b0;
+      persist_token_q <= 1'b0;
+      persist_target_q <= '0;
+      persist_line_q <= '0;
+      persist_error_q <= 1'b0;
     end else begin
       if (push_wr) begin
-        ref_line_q[slot(push_q)]  <= wr_line_i;
-        ref_beats_q[slot(push_q)] <= wr_beats_i;
+        ref_line_q[slot(push_q)] <= wr_line_i;
       end
       if (push_victim) begin
-        ref_line_q[slot(push_q+seq_t'(push_wr))]  <= victim_write_line_i;
-        ref_beats_q[slot(push_q+seq_t'(push_wr))] <= victim_write_beats_i;
+        ref_line_q[slot(push_q+seq_t'(push_wr))] <= victim_write_line_i;
+      end
+
+      if (b_fire && b_error && persist_open_q && (b_line == persist_line_q) &&
+          (persist_token_q || (b_q == persist_target_q - seq_t'(1)))) begin
+        persist_error_q <= 1'b1;
+      end
+      if (wr_done_valid) begin
+        persist_open_q <= 1'b0;
+      end
+      if (wr_taken && wr_persist_i) begin
+        persist_open_q <= 1'b1;
+        persist_token_q <= wr_is_token;
+        persist_target_q <= push_q + seq_t'(push_wr);
+        persist_line_q <= wr_line_i;
+        persist_error_q <= wr_is_token && b_fire && b_error && (b_line == wr_line_i);
       end
       push_q <= push_q + seq_t'(push_wr) + seq_t'(push_victim);
       if (aw_fire) begin
@@ -258,10 +295,8 @@ module slh_mem_port_formal
           w_q <= w_q + seq_t'(1);
         end
       end
-      b_seen_q <= b_fire;
       if (b_fire) begin
         b_q <= b_q + seq_t'(1);
-        b_line_q <= ref_line_q[slot(b_q)];
       end
 
       for (int e = 0; e < UsedEntries; e++) begin
@@ -274,6 +309,9 @@ module slh_mem_port_formal
           if (rd_beats_q[e] == 3'(BeatsPerLine - 1)) begin
             rd_busy_q[e] <= 1'b0;
           end
+        end
+        if (queue_line_valid && (queue_line.entry == entry_t'(e))) begin
+          rd_busy_q[e] <= 1'b0;
         end
         if (rd_valid_i && (rd_entry_i == EntryBits'(e))) begin
           rd_busy_q[e] <= 1'b1;
@@ -310,6 +348,9 @@ module slh_mem_port_formal
       if (rd_valid_i) begin
         assume (!rd_busy_q[rd_entry_i]);
       end
+      if (wr_valid_i && wr_persist_i) begin
+        assume (!persist_open_q);
+      end
       if (dram_b_valid_i) begin
         assume (aw_q != b_q);
         assume (w_q != b_q);
@@ -335,12 +376,15 @@ module slh_mem_port_formal
       if (dram_w_valid) begin
         assert (w_q != aw_q);
         assert (dram_w.data[7:0] == {w_q, w_beat_q});
-        assert (dram_w.strb == {BeatBytes{ref_beats_q[slot(w_q)][w_beat_q]}});
+        assert (dram_w.strb == '1);
         assert (dram_w.last == (w_beat_q == beat_index_t'(BeatsPerLine - 1)));
       end
-      assert (wr_done_valid == b_seen_q);
-      if (b_seen_q) begin
-        assert (wr_done.line == line_addr_t'(b_line_q));
+      // A clean to physical storage completes exactly in the cycle after the
+      // last B it waits for, with the error of a failed write of its line
+      assert (wr_done_valid == (persist_open_q && (b_q == persist_target_q)));
+      if (wr_done_valid) begin
+        assert (wr_done.line == line_addr_t'(persist_line_q));
+        assert ((wr_done.err != ErrOkay) == persist_error_q);
       end
 
       // Valid and payload hold until the handshake
@@ -368,6 +412,28 @@ module slh_mem_port_formal
         end
       end
 
+      // AR and AW of one line are never offered together, and neither is
+      // offered while the other direction of its line is outstanding
+      if (dram_ar_valid && dram_aw_valid) begin
+        assert (dram_ar.addr != dram_aw.addr);
+      end
+      if (dram_aw_valid) begin
+        for (int e = 0; e < UsedEntries; e++) begin
+          if (at_dram_q[e]) begin
+            assert (dram_aw.addr[AddrWidth-1:LineOffsetWidth] != line_addr_t'(rd_line_q[e]));
+          end
+        end
+      end
+      if (dram_ar_valid) begin
+        for (int k = 0; k < WriteDepth; k++) begin
+          seq_t seq;
+          seq = b_q + seq_t'(k);
+          if (queued(seq, b_q, aw_q)) begin
+            assert (dram_ar.addr[AddrWidth-1:LineOffsetWidth] != line_addr_t'(ref_line_q[slot(seq)]));
+          end
+        end
+      end
+
       // DRAM never holds a read and a write of one line at the same time
       for (int e = 0; e < UsedEntries; e++) begin
         for (int k = 0; k < WriteDepth; k++) begin
@@ -382,15 +448,24 @@ module slh_mem_port_formal
       // The proof is not vacuous: reads are served from the queue, a read
       // that waited for a write goes to DRAM after its B, and W stalls while
       // an older write completes
-      cover (rd_data_valid && rd_data.from_queue);
+      cover (queue_line_valid);
+      cover (wr_done_valid && persist_token_q && (wr_done.err != ErrOkay));
       cover (ar_fire && (dram_ar.id < 4'(UsedEntries)) && waited_q[dram_ar.id]);
       cover (w_wait_q && b_fire);
 
-      // Read data goes only to a read in progress, four beats at most
+      // Read data goes only to a read in progress, four beats at most, and a
+      // queue line only to a read that never went to DRAM
       if (rd_data_valid) begin
         assert (rd_data.entry < entry_t'(UsedEntries));
         if (rd_data.entry < entry_t'(UsedEntries)) begin
           assert (rd_busy_q[rd_data.entry]);
+        end
+      end
+      if (queue_line_valid) begin
+        assert (queue_line.entry < entry_t'(UsedEntries));
+        if (queue_line.entry < entry_t'(UsedEntries)) begin
+          assert (rd_busy_q[queue_line.entry] && !at_dram_q[queue_line.entry]);
+          assert (rd_beats_q[queue_line.entry] == '0);
         end
       end
     end

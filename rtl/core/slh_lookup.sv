@@ -438,8 +438,10 @@ module slh_lookup
     slc_pin = ((stage2_req_q.kind == LookupAccess) || (stage2_req_q.kind == LookupSlcDirty))
         && ((slc_hit && (slc_plan != SlcPlanNone)) || slc_fill);
     slc_victim = slc_fill && slc_set.ways[slc_fill_way].valid;
+    // A partial write that finds no way still reads its line, because the
+    // write queue takes whole lines only
     dram_read  = (stage2_req_q.kind == LookupAccess) && decision.data_needed && !slc_hit
-        && ((slc_plan == SlcPlanRead) || slc_fill);
+        && ((slc_plan == SlcPlanRead) || (slc_plan == SlcPlanWrite) || slc_fill);
     slc_touch = slc_fill || (stage2_req_q.kind == LookupSlcDrop)
         || (stage2_req_q.kind == LookupSlcClean)
         || (slc_hit && (slc_plan != SlcPlanNone) && (slc_plan != SlcPlanRead));

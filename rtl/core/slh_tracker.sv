@@ -77,6 +77,8 @@ module slh_tracker
     output mem_read_t       mem_rd_o,
     input  logic            mem_rd_data_valid_i,
     input  mem_read_data_t  mem_rd_data_i,
+    input  logic            mem_queue_line_valid_i,
+    input  mem_queue_line_t mem_queue_line_i,
     output logic            mem_wr_valid_o,
     output mem_write_t      mem_wr_o,
     input  logic            mem_wr_ready_i,
@@ -362,15 +364,17 @@ module slh_tracker
   assign mem_wr_o = mem_wr[mem_arb_index];
   assign mem_wr_grant = mem_wr_ready_i ? mem_arb_grant : '0;
 
-  // DRAM write responses that an entry waits for
+  // Clean to physical storage completions
   entry_mask_t persist_done;
+  logic        persist_error;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
-      persist_done[e] = mem_wr_done_valid_i && mem_wr_done_i.notify &&
-          (mem_wr_done_i.entry == entry_t'(e));
+      persist_done[e] = mem_wr_done_valid_i && (mem_wr_done_i.entry == entry_t'(e));
     end
   end
+
+  assign persist_error = mem_wr_done_i.err != ErrOkay;
 
   // Entries
   for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
@@ -430,10 +434,13 @@ module slh_tracker
         .mem_rd_o           (mem_rd[e]),
         .mem_rd_data_valid_i(mem_rd_data_valid_i),
         .mem_rd_data_i      (mem_rd_data_i),
+        .mem_queue_valid_i  (mem_queue_line_valid_i),
+        .mem_queue_line_i   (mem_queue_line_i),
         .mem_wr_req_o       (mem_wr_req[e]),
         .mem_wr_o           (mem_wr[e]),
         .mem_wr_grant_i     (mem_wr_grant[e]),
         .persist_done_i     (persist_done[e]),
+        .persist_error_i    (persist_error),
         .rsp_req_o          (rsp_req[e]),
         .rsp_o              (rsp[e]),
         .rsp_grant_i        (rsp_grant[e]),
@@ -520,11 +527,9 @@ module slh_tracker
     end
   end
 
-  // Write responses matter only to clean to physical storage, whose response
-  // waits for its DRAM copy
   logic unused_wr_done;
 
-  assign unused_wr_done = ^{mem_wr_done_i.line, mem_wr_done_i.err, FilterEntries};
+  assign unused_wr_done = ^{mem_wr_done_i.line, FilterEntries};
 
   // Checks
   `SLH_ASSERT(AllocFree, alloc_valid_i |-> !busy[alloc_entry_i])

@@ -92,13 +92,11 @@ module slh_tracker_decide
     end else if (is_io_write(op_i)) begin
       state_o = StateI;
       merge_o = 1'b1;
-      if (result_i.slc_fill && !full_line_i && !have_line) begin
-        // A new way needs the whole line. Without one, the strobed bytes go
-        // to memory and the way is given back.
-        err_o   = dram_failed ? ErrData : ErrOkay;
-        write_o = 1'b1;
-        strb_o  = wmask_i;
-        drop_o  = 1'b1;
+      if (!result_i.slc_hit && !full_line_i && !have_line) begin
+        // A new way and the write queue both take whole lines only, so a
+        // partial piece whose DRAM read failed writes nothing
+        err_o  = ErrData;
+        drop_o = result_i.slc_fill;
       end else begin
         write_o = 1'b1;
         write_slc_o = slc_target;

@@ -83,14 +83,17 @@ module slh_tracker_entry
     input  slc_data_rsp_t slc_rsp_i,
 
     // Memory port
-    output logic           mem_rd_valid_o,
-    output mem_read_t      mem_rd_o,
-    input  logic           mem_rd_data_valid_i,
-    input  mem_read_data_t mem_rd_data_i,
-    output logic           mem_wr_req_o,
-    output mem_write_t     mem_wr_o,
-    input  logic           mem_wr_grant_i,
-    input  logic           persist_done_i,
+    output logic            mem_rd_valid_o,
+    output mem_read_t       mem_rd_o,
+    input  logic            mem_rd_data_valid_i,
+    input  mem_read_data_t  mem_rd_data_i,
+    input  logic            mem_queue_valid_i,
+    input  mem_queue_line_t mem_queue_line_i,
+    output logic            mem_wr_req_o,
+    output mem_write_t      mem_wr_o,
+    input  logic            mem_wr_grant_i,
+    input  logic            persist_done_i,
+    input  logic            persist_error_i,
 
     // Responses to the requester port
     output logic      rsp_req_o,
@@ -225,6 +228,7 @@ module slh_tracker_entry
   logic                             done_bi;
   logic                             slc_rsp_here;
   logic                             dram_beat_here;
+  logic                             queue_line_here;
   logic          [BeatsPerLine-1:0] snoop_beat_now;
   logic          [BeatsPerLine-1:0] bi_beat_now;
 
@@ -271,7 +275,9 @@ module slh_tracker_entry
   assign want_own_slc = (phase_q == PhaseRun) && write_need && write_slc && !sv_claim;
   assign want_bi_mem = (phase_q == PhaseRun) && bi_write_need_q && !bi_write_slc_q;
   assign want_own_mem = (phase_q == PhaseRun) && write_need && !write_slc;
-  assign want_persist_mem = (phase_q == PhaseRun) && persist_need && !write_need;
+  // The copy of a clean to physical storage goes to the write queue in the
+  // same cycles as its SLC write, from the same buffer
+  assign want_persist_mem = (phase_q == PhaseRun) && persist_need;
 
   // Requests to the lookup, SLC data and memory write ports
   slh_tracker_entry_requests #(
@@ -382,7 +388,7 @@ module slh_tracker_entry
 
   // DRAM read, straight from the lookup answer
   assign mem_rd_valid_o = rsp_access && lookup_rsp_i.dram_read;
-  assign mem_rd_o = '{entry: ThisEntry, line: line_q};
+  assign mem_rd_o = '{entry: ThisEntry, line: line_q, time_critical: region_q.time_critical};
 
   // Response and CompAck
   slh_tracker_entry_response u_response (
@@ -396,6 +402,7 @@ module slh_tracker_entry
       .with_data_i      (decide_data),
       .state_i          (decide_state),
       .err_i            (decide_err),
+      .persist_error_i  (persist_done_i && persist_error_i),
       .ready_i          (response_ready),
       .txn_id_i         (txn_id_q),
       .data_i           (data),
@@ -520,6 +527,8 @@ module slh_tracker_entry
       .dram_beat_i     (mem_rd_data_i.beat),
       .dram_data_i     (mem_rd_data_i.data),
       .dram_ok_i       (mem_rd_data_i.err == ErrOkay),
+      .queue_valid_i   (queue_line_here),
+      .queue_data_i    (mem_queue_line_i.data),
       .merge_i         (write_merge),
       .data_o          (data),
       .alt_o           (alt),
@@ -574,7 +583,10 @@ module slh_tracker_entry
       .mem_rd_data_valid_i(mem_rd_data_valid_i),
       .mem_rd_data_entry_i(mem_rd_data_i.entry),
       .mem_rd_data_err_i  (mem_rd_data_i.err != ErrOkay),
+      .mem_queue_valid_i  (mem_queue_valid_i),
+      .mem_queue_entry_i  (mem_queue_line_i.entry),
       .dram_here_o        (dram_beat_here),
+      .queue_here_o       (queue_line_here),
       .dram_busy_o        (dram_busy),
       .dram_err_o         (dram_err),
       .round_settled_o    (round_settled),
@@ -687,7 +699,6 @@ module slh_tracker_entry
   assign unused_fields = ^{
     adm_i.entry,
     adm_i.reclaimed,
-    mem_rd_data_i.from_queue,
     region_q.hit,
     region_q.host_ok,
     region_q.index,

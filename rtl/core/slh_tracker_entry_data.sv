@@ -1,7 +1,8 @@
 // Line buffers of one tracker entry
 //
-// The own buffer collects the line from snoop data, the SLC and DRAM, where a
-// snoop beat wins over the other two on every beat. The other buffer holds
+// The own buffer collects the line from snoop data, the SLC and memory (DRAM
+// beats or a whole line from the write queue), where a snoop beat wins over
+// the others on every beat. The other buffer holds
 // either the port's write line or the back-invalidation data, never both.
 `include "slh_assert.svh"
 
@@ -33,6 +34,8 @@ module slh_tracker_entry_data
     input beat_index_t dram_beat_i,
     input beat_t       dram_data_i,
     input logic        dram_ok_i,
+    input logic        queue_valid_i,
+    input line_t       queue_data_i,
 
     input logic merge_i,
 
@@ -90,6 +93,8 @@ module slh_tracker_entry_data
           (snoop_line_now & beat_mask(snoop_beat_now));
     end else if (slc_valid_i) begin
       data_q <= (data_q & beat_mask(snoop_beats_q)) | (slc_data_i & ~beat_mask(snoop_beats_q));
+    end else if (queue_valid_i) begin
+      data_q <= (data_q & beat_mask(snoop_beats_q)) | (queue_data_i & ~beat_mask(snoop_beats_q));
     end else if (dram_valid_i && !snoop_beats_q[dram_beat_i]) begin
       data_q[BeatWidth*dram_beat_i+:BeatWidth] <= dram_data_i;
     end
@@ -113,7 +118,7 @@ module slh_tracker_entry_data
       if (!adm_valid_i) begin
         snoop_beats_q <= snoop_beats_q | snoop_beat_now;
       end
-      if (slc_valid_i) begin
+      if (slc_valid_i || queue_valid_i) begin
         base_beats_q <= '1;
       end
       if (dram_valid_i && dram_ok_i) begin

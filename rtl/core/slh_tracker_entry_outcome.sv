@@ -4,7 +4,7 @@
 // We keep what it asks for (the line write, a DRAM copy for clean to physical
 // storage, an SLC way drop and a filter rewrite) as pending bits that clear as
 // the shared resources take them, and hand the response part to the response
-// logic. The DRAM copy is then waited for until its write response.
+// logic. The DRAM copy or persist token is then waited for until it completes.
 `include "slh_assert.svh"
 
 module slh_tracker_entry_outcome
@@ -193,6 +193,6 @@ module slh_tracker_entry_outcome
 
   `SLH_ASSERT(FillWrittenOrDropped, settle_i && result_i.slc_fill |-> decide_write || decide_drop)
   `SLH_ASSERT(PersistDoneExpected, persist_done_i |-> persist_wait_q)
-  `SLH_ASSERT(PersistAfterMerge, persist_taken_i |-> !write_need_q)
+  `SLH_ASSERT(PersistBesideSlcWrite, persist_taken_i |-> !write_need_q || write_slc_q)
 
 endmodule

@@ -24,6 +24,9 @@ module slh_tracker_entry_response
     input cache_state_e state_i,
     input resp_err_e    err_i,
 
+    // A failed DRAM write of a clean to physical storage
+    input logic persist_error_i,
+
     input logic    ready_i,
     input txn_id_t txn_id_i,
     input line_t   data_i,
@@ -105,6 +108,10 @@ module slh_tracker_entry_response
         state_q <= state_i;
         err_q <= err_i;
       end
+      if (persist_error_i) begin
+        state_q <= StateI;
+        err_q   <= ErrData;
+      end
 
       if (dat_req_o && dat_grant_i) begin
         dat_beat_q <= dat_beat_q + 1'b1;
@@ -135,6 +142,7 @@ module slh_tracker_entry_response
   assign state_o = state_q;
 
   `SLH_ASSERT(BeatsOnlyAfterStart, dat_req_o && !dat_first_o |-> dat_grant_i)
+  `SLH_ASSERT(PersistErrorBeforeResponse, persist_error_i |-> !responded_q && !with_data_q)
   `SLH_ASSERT(NoDataWithError, dat_req_o |-> err_q == ErrOkay)
   `SLH_ASSERT(ErrorResponseIsStateI, rsp_req_o && (err_q != ErrOkay) |-> state_q == StateI)
   `SLH_ASSERT(CompAckTimerNeverWraps, compack_timer_q != '1)

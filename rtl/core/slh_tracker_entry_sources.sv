@@ -54,7 +54,10 @@ module slh_tracker_entry_sources
     input  logic   mem_rd_data_valid_i,
     input  entry_t mem_rd_data_entry_i,
     input  logic   mem_rd_data_err_i,
+    input  logic   mem_queue_valid_i,
+    input  entry_t mem_queue_entry_i,
     output logic   dram_here_o,
+    output logic   queue_here_o,
     output logic   dram_busy_o,
     output logic   dram_err_o,
 
@@ -87,6 +90,7 @@ module slh_tracker_entry_sources
   logic                             done_own;
   logic                             slc_rsp_here;
   logic                             dram_beat_here;
+  logic                             queue_line_here;
   logic                             want_victim_read;
   logic                             want_slc_read;
 
@@ -94,6 +98,7 @@ module slh_tracker_entry_sources
       round_busy_q;
   assign slc_rsp_here = slc_rsp_valid_i && (slc_rsp_entry_i == ThisEntry) && slc_read_busy_q;
   assign dram_beat_here = mem_rd_data_valid_i && (mem_rd_data_entry_i == ThisEntry) && dram_busy_q;
+  assign queue_line_here = mem_queue_valid_i && (mem_queue_entry_i == ThisEntry) && dram_busy_q;
 
   // The victim read goes first, because the fill overwrites its way
   assign want_victim_read = run_i && victim_claim_q;
@@ -167,6 +172,9 @@ module slh_tracker_entry_sources
           dram_busy_q <= 1'b0;
         end
       end
+      if (queue_line_here) begin
+        dram_busy_q <= 1'b0;
+      end
     end
   end
 
@@ -189,6 +197,7 @@ module slh_tracker_entry_sources
   assign slc_read_o = want_slc_read;
   assign slc_here_o = slc_rsp_here;
   assign dram_here_o = dram_beat_here;
+  assign queue_here_o = queue_line_here;
   assign dram_busy_o = dram_busy_q;
   assign dram_err_o = dram_err_q;
 
@@ -205,5 +214,8 @@ module slh_tracker_entry_sources
               slc_rsp_valid_i && (slc_rsp_entry_i == ThisEntry) |-> slc_read_busy_q)
   `SLH_ASSERT(DramDataExpected,
               mem_rd_data_valid_i && (mem_rd_data_entry_i == ThisEntry) |-> dram_busy_q)
+  `SLH_ASSERT(
+      QueueLineExpected,
+      mem_queue_valid_i && (mem_queue_entry_i == ThisEntry) |-> dram_busy_q && (dram_beats_q == '0))
 
 endmodule

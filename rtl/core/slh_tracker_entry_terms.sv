@@ -151,7 +151,7 @@ module slh_tracker_entry_terms
   `SLH_ASSERT(TermS, service_checked && last_response_i |-> service_q + 1 <= limit_s)
   `SLH_ASSERT(
       TermSWp,
-      persist_checked && last_response_i |-> service_q + 1 <= limit_s + count_t'(PersistWaitCycles))
+      persist_checked && last_response_i |-> service_q + 1 <= limit_s + count_t'(MemPersistWaitCycles))
   // A successor on the line is released in the first cycle without the
   // claim, so the hold terms run to that cycle
   `SLH_ASSERT(TermH, hold_checked && !maintenance && !own_claim_i |-> hold_q + 1 <= limit_h)

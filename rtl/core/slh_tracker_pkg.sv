@@ -59,9 +59,6 @@ package slh_tracker_pkg;
   localparam int unsigned DramReadCycles = 46;
   localparam int unsigned ResponseCycles = 2;
   localparam int unsigned CompAckPathCycles = 4;
-  // A clean to physical storage answers after its write response, behind
-  // the W beats of a full write queue (16 lines) and DRAM's 40 cycles
-  localparam int unsigned PersistWaitCycles = 4 * 16 + 40;
   localparam int unsigned SnoopWriteCycles = 5;
 
   function automatic int unsigned snoop_round_cycles(logic [7:0] snoop_timeout);

@@ -474,10 +474,18 @@ package slh_pkg;
     line_t  data;
   } slc_data_rsp_t;
 
+  // Memory write queue in lines, and the longest wait of a clean to physical
+  // storage for the writes queued ahead of it: reads that hold a queued AW
+  // (AR issue and the DRAM limit), the W beats of a full queue, the last B,
+  // its own completion and those of the other cleans ahead
+  localparam int unsigned MemWriteDepth = 32;
+  localparam int unsigned MemPersistWaitCycles = (43 + 40) + 4 * MemWriteDepth + 40 + 1 + 11;
+
   // Tracker to memory port
   typedef struct packed {
     entry_t     entry;
     line_addr_t line;
+    logic       time_critical;
   } mem_read_t;
 
   typedef struct packed {
@@ -485,8 +493,13 @@ package slh_pkg;
     beat_index_t beat;
     beat_t       data;
     resp_err_e   err;
-    logic        from_queue;
   } mem_read_data_t;
+
+  // A read answered from the write queue, whole
+  typedef struct packed {
+    entry_t entry;
+    line_t  data;
+  } mem_queue_line_t;
 
   typedef enum logic [1:0] {
     MemWriteVictim    = 2'd0,
@@ -503,11 +516,11 @@ package slh_pkg;
     line_strb_t      strb;
   } mem_write_t;
 
+  // Completion of a clean to physical storage
   typedef struct packed {
     entry_t     entry;
     line_addr_t line;
     resp_err_e  err;
-    logic       notify;
   } mem_write_done_t;
 
   // Configuration held in the register block

@@ -145,6 +145,8 @@ module slh_home_core
   mem_read_t                                  mem_rd;
   logic                                       mem_rd_data_valid;
   mem_read_data_t                             mem_rd_data;
+  logic                                       mem_queue_line_valid;
+  mem_queue_line_t                            mem_queue_line;
   logic                                       mem_wr_valid;
   mem_write_t                                 mem_wr;
   logic                                       mem_wr_ready;
@@ -205,6 +207,8 @@ module slh_home_core
       .mem_rd_o           (mem_rd),
       .mem_rd_data_valid_i(mem_rd_data_valid),
       .mem_rd_data_i      (mem_rd_data),
+      .mem_queue_line_valid_i(mem_queue_line_valid),
+      .mem_queue_line_i   (mem_queue_line),
       .mem_wr_valid_o     (mem_wr_valid),
       .mem_wr_o           (mem_wr),
       .mem_wr_ready_i     (mem_wr_ready),
@@ -287,6 +291,7 @@ module slh_home_core
 
   // Memory port
   slh_mem_port #(
+      .WriteDepth (MemWriteDepth),
       .VictimDepth(VictimDepth)
   ) u_mem_port (
       .clk_i              (clk_i),
@@ -295,6 +300,8 @@ module slh_home_core
       .rd_i               (mem_rd),
       .rd_data_valid_o    (mem_rd_data_valid),
       .rd_data_o          (mem_rd_data),
+      .queue_line_valid_o (mem_queue_line_valid),
+      .queue_line_o       (mem_queue_line),
       .wr_valid_i         (mem_wr_valid),
       .wr_i               (mem_wr),
       .wr_ready_o         (mem_wr_ready),
@@ -333,7 +340,7 @@ module slh_home_core
   // engine keeps one line operation per line, so the line names the row.
   logic maint_write_done;
 
-  assign maint_write_done = mem_wr_done_valid && mem_wr_done.notify &&
+  assign maint_write_done = mem_wr_done_valid &&
       (txn_requester_o[mem_wr_done.entry] == requester_t'(MaintRequester));
 
   slh_maint #(

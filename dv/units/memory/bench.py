@@ -12,7 +12,7 @@ from units.memory.dram import DramConfig, DramModel
 from units.memory.memory_model import (ACCESS_NAME, BEATS, ERR_DATA, ERR_OKAY, FULL_STRB,
                                        KIND_NO_ALLOC, KIND_PERSIST, KIND_VICTIM, LINE_BYTES,
                                        SLC_READ_TO_ENTRY, SLC_READ_TO_VICTIM, SLC_WRITE,
-                                       CheckFailure, MemoryModel, SlcDataModel, VictimBuffer,
+                                       CheckFailure, MemoryModel, SlcDataModel, VictimBuffer, Write,
                                        beat_of, byte_mask, differing_bytes, short)
 
 LINE_ADDR_BITS = 34
@@ -20,11 +20,12 @@ NUM_ENTRIES = 16
 BEAT_STRB_MASK = 0xFFFF
 
 OUTPUTS = ("slc_req_ready", "slc_rsp_valid", "victim_valid", "victim_ready",
-           "victim_line_valid", "rd_data_valid", "wr_ready", "wr_done_valid", "aw_valid",
-           "w_valid", "b_ready", "ar_valid", "r_ready", "write_error", "read_error")
+           "victim_line_valid", "rd_data_valid", "queue_line_valid", "wr_ready",
+           "wr_done_valid", "aw_valid", "w_valid", "b_ready", "ar_valid", "r_ready",
+           "write_error", "read_error")
 QUIET_IN_RESET = ("slc_rsp_valid", "victim_valid", "victim_line_valid", "rd_data_valid",
-                  "wr_done_valid", "aw_valid", "w_valid", "ar_valid", "write_error",
-                  "read_error")
+                  "queue_line_valid", "wr_done_valid", "aw_valid", "w_valid", "ar_valid",
+                  "write_error", "read_error")
 DRAM_INPUTS = ("aw_ready", "w_ready", "ar_ready", "r_valid", "r_id", "r_data", "r_resp",
                "r_last", "b_valid", "b_id", "b_resp")
 
@@ -64,6 +65,7 @@ class ReadRequest:
     entry: int
     line: int
     at: int = 0
+    time_critical: int = 0
     accepted: int = None
     record: object = None
 
@@ -98,6 +100,7 @@ class MemoryBench:
 
         self.slc_expected = deque()
         self.reads = {}
+        self.persists = []
         self.w_burst = []
         self.previous = {}
         self.drained_last = Counter()
@@ -155,6 +158,7 @@ class MemoryBench:
         self.slc_item = self.wr_item = self.rd_item = None
         self.slc_expected.clear()
         self.reads.clear()
+        self.persists = []
         self.w_burst = []
         self.previous = {}
         self.drained_last = Counter()
@@ -218,7 +222,8 @@ class MemoryBench:
         return (not self.slc_queue and self.slc_item is None and not self.wr_queue
                 and self.wr_item is None and not self.rd_queue and self.rd_item is None
                 and not self.slc_expected and not self.reads and not self.victims.entries
-                and all(w.done is not None for w in self.memory.writes))
+                and all(w.b_cycle is not None for w in self.memory.writes)
+                and all(p.done is not None for p in self.persists))
 
     async def drain(self, limit=4000):
         await self.until(self.idle, limit, "all traffic to finish")
@@ -232,8 +237,16 @@ class MemoryBench:
         return request
 
     def write(self, request):
+        if request.kind == KIND_PERSIST and self.persist_open(request.entry):
+            raise ValueError(f"testbench issued a second persist for entry {request.entry}")
         self.wr_queue.append(request)
         return request
+
+    def persist_open(self, entry):
+        """The tracker keeps at most one clean to physical storage per entry."""
+        pending = list(self.wr_queue) + ([self.wr_item] if self.wr_item else [])
+        return (any(p.entry == entry and p.done is None for p in self.persists)
+                or any(r.kind == KIND_PERSIST and r.entry == entry for r in pending))
 
     def read(self, request):
         self.rd_queue.append(request)
@@ -280,6 +293,7 @@ class MemoryBench:
             self.rd_item = self.rd_queue.popleft()
             dut.rd_entry.value = self.rd_item.entry
             dut.rd_line.value = self.rd_item.line
+            dut.rd_time_critical.value = self.rd_item.time_critical
         dut.rd_valid.value = int(self.rd_item is not None)
 
         self.dram_out = self.dram.drive(self.cycle)
@@ -369,6 +383,8 @@ class MemoryBench:
             getattr(self, f"dram_{event[0]}")(s, *event[1:])
         if s["rd_data_valid"]:
             self.read_beat()
+        if s["queue_line_valid"]:
+            self.queue_line()
         if s["wr_done_valid"]:
             self.write_done()
         if s["read_error"]:
@@ -510,12 +526,35 @@ class MemoryBench:
     def accept_write(self, request):
         c = self.cycle
         request.accepted = c
+        if request.kind == KIND_PERSIST and request.strb == 0:
+            self.accept_token(request)
+            return
+        if request.strb != FULL_STRB:
+            raise ValueError("the tracker writes whole lines or persist tokens only")
         write = self.memory.issue("tracker", request.kind, request.entry, request.line,
                                   request.data, request.strb, FULL_STRB, c)
         request.record = write
         self.trace(write.line, "port accepts " + write.describe())
         self.enter_queue(write)
         self.stats["tracker_writes"] += 1
+        if request.kind == KIND_PERSIST:
+            self.persists.append(Persist(request.entry, request.line, c, [write], write))
+
+    def accept_token(self, request):
+        """A token waits for every write queued before it and sends nothing to DRAM."""
+        c = self.cycle
+        older = [w for w in self.memory.by_line.get(request.line, []) if w.queued is None]
+        if older:
+            raise CheckFailure(c, f"{older[0].describe()}, then a persist token of its line",
+                               "the token taken after the write enters the queue",
+                               "token taken while the write is still in the victim path")
+        ahead = [w for w in self.memory.queue if w.b_cycle is None]
+        token = Persist(request.entry, request.line, c, ahead, None)
+        request.record = token
+        self.persists.append(token)
+        self.trace(request.line, f"port accepts persist token of entry {request.entry} "
+                                 f"behind {len(ahead)} writes")
+        self.stats["persist_tokens"] += 1
 
     def accept_read(self, request):
         c = self.cycle
@@ -547,15 +586,11 @@ class MemoryBench:
                                f"ARLEN {fields[0]}, ARSIZE {fields[1]}, ARBURST {fields[2]}, "
                                f"offset {fields[3]}")
         youngest = read.youngest
-        if youngest is not None:
-            if youngest.full and (youngest.b_cycle is None or youngest.b_cycle > read.cycle + 2):
-                raise CheckFailure(c, self.describe_read(read),
-                                   "an answer from the write queue without a DRAM read",
-                                   "a DRAM read (AR)")
-            if not youngest.full and youngest.b_cycle is None:
-                raise CheckFailure(c, self.describe_read(read),
-                                   "the DRAM read after the partial write's B",
-                                   "AR before that B")
+        if youngest is not None and (youngest.b_cycle is None
+                                     or youngest.b_cycle > read.cycle + 2):
+            raise CheckFailure(c, self.describe_read(read),
+                               "an answer from the write queue without a DRAM read",
+                               "a DRAM read (AR)")
         self.trace(line, f"AR for read entry {ident}")
         read.ar_cycle = c
         read.dram_error = error
@@ -626,6 +661,7 @@ class MemoryBench:
         write = order[self.memory.b_index]
         write.b_cycle = self.cycle
         write.b_error = error
+        write.done = self.cycle
         self.trace(line, f"B for write #{write.number}" + (" SLVERR" if error else ""))
         self.memory.b_index += 1
         if error:
@@ -633,34 +669,49 @@ class MemoryBench:
         self.stats["write_b_errors" if error else "write_b"] += 1
 
     def write_done(self):
+        """Completions of persist records, in the order the port took them, each in the
+        cycle after the last B it waits for."""
         c = self.cycle
-        order = self.memory.issue_order
-        index = self.memory.done_index
-        seen = (self.get("wr_done_entry"), self.get("wr_done_line"), self.get("wr_done_err"),
-                self.get("wr_done_notify"))
-        if index >= self.memory.b_index:
-            raise CheckFailure(c, "no B response left unreported", "wr_done_valid low",
+        seen = (self.get("wr_done_entry"), self.get("wr_done_line"), self.get("wr_done_err"))
+        pending = [p for p in self.persists if p.done is None]
+        if not pending:
+            raise CheckFailure(c, "no clean to physical storage open", "wr_done_valid low",
                                f"wr_done entry {seen[0]} line {seen[1]:#x}")
-        write = order[index]
-        err_ok = (seen[2] != ERR_OKAY) if write.b_error else (seen[2] == ERR_OKAY)
-        wanted = (write.entry, write.line, int(write.kind == KIND_PERSIST))
-        if (seen[0], seen[1], seen[3]) != wanted or not err_ok:
-            answer = ", B SLVERR" if write.b_error else ", B OKAY"
-            raise CheckFailure(c, write.describe() + answer,
-                               f"wr_done entry {wanted[0]} line {wanted[1]:#x} notify {wanted[2]} "
-                               f"err {'not ErrOkay' if write.b_error else 'ErrOkay'}",
-                               f"entry {seen[0]} line {seen[1]:#x} notify {seen[3]} err {seen[2]}")
-        write.done = c
-        self.memory.done_index += 1
-        if write.b_error:
-            self.stats[f"write_done_err_{seen[2]}"] += 1
+        record = pending[0]
+        if any(w.b_cycle is None for w in record.ahead):
+            raise CheckFailure(c, record.describe(), "wr_done after the B of every write ahead",
+                               f"wr_done with {sum(w.b_cycle is None for w in record.ahead)} "
+                               "writes still without B")
+        error = record.error()
+        wanted = (record.entry, record.line)
+        err_ok = (seen[2] != ERR_OKAY) if error else (seen[2] == ERR_OKAY)
+        if seen[:2] != wanted or not err_ok:
+            raise CheckFailure(c, record.describe(),
+                               f"wr_done entry {wanted[0]} line {wanted[1]:#x} "
+                               f"err {'not ErrOkay' if error else 'ErrOkay'}",
+                               f"entry {seen[0]} line {seen[1]:#x} err {seen[2]}")
+        record.done = c
+        self.persist_due_check(record)
+        if error:
+            self.stats[f"persist_err_{seen[2]}"] += 1
+        self.stats["persist_done"] += 1
+
+    def persist_due_check(self, record):
+        """A record completes one cycle after its last B, its taking or the completion
+        before it, whichever is latest."""
+        index = self.persists.index(record)
+        before = self.persists[index - 1].done if index else None
+        due = max([record.cycle + 1] + [w.b_cycle + 1 for w in record.ahead]
+                  + ([before + 1] if before is not None else []))
+        if record.done != due:
+            raise CheckFailure(record.done, record.describe(), f"wr_done in cycle {due}",
+                               f"wr_done in cycle {record.done}")
 
     def read_beat(self):
         c = self.cycle
         entry = self.get("rd_data_entry")
         beat = self.get("rd_data_beat")
         err = self.get("rd_data_err")
-        from_queue = self.get("rd_data_from_queue")
         data, unknown = self.wide("rd_data_data")
         read = self.reads.get(entry)
         if read is None:
@@ -669,40 +720,46 @@ class MemoryBench:
         if beat != len(read.beats):
             raise CheckFailure(c, self.describe_read(read), f"beat {len(read.beats)} next",
                                f"beat {beat}")
-        if from_queue and read.ar_cycle is not None:
-            raise CheckFailure(c, self.describe_read(read), "from_queue 0 after a DRAM read",
-                               f"from_queue 1 on beat {beat}")
-        if not from_queue:
-            if read.ar_cycle is None or read.r_beats <= beat:
-                raise CheckFailure(c, self.describe_read(read),
-                                   "a beat from DRAM only after its R beat",
-                                   f"beat {beat} with from_queue 0 and "
-                                   f"{read.r_beats} R beats in")
-        wanted_err = ERR_DATA if (read.dram_error and not from_queue) else ERR_OKAY
+        if read.ar_cycle is None or read.r_beats <= beat:
+            raise CheckFailure(c, self.describe_read(read),
+                               "a DRAM beat only after its R beat",
+                               f"beat {beat} with {read.r_beats} R beats in")
+        wanted_err = ERR_DATA if read.dram_error else ERR_OKAY
         if err != wanted_err:
             raise CheckFailure(c, self.describe_read(read) +
                                (", DRAM answered SLVERR" if read.dram_error else ""),
                                f"err {wanted_err} on beat {beat}", f"err {err}")
         read.beats.append((data, unknown))
-        read.from_queue.append(from_queue)
-        self.trace(read.line, f"rd_data entry {entry} beat {beat} from_queue {from_queue} "
-                              f"err {err}")
+        read.from_queue.append(0)
+        self.trace(read.line, f"rd_data entry {entry} beat {beat} err {err}")
         if len(read.beats) == BEATS:
             self.finish_read(read)
+
+    def queue_line(self):
+        c = self.cycle
+        entry = self.get("queue_line_entry")
+        data, unknown = self.wide("queue_line_data")
+        read = self.reads.get(entry)
+        if read is None:
+            raise CheckFailure(c, f"no read open for entry {entry}", "queue_line_valid low",
+                               f"a queue line for entry {entry}")
+        if read.ar_cycle is not None or read.beats:
+            raise CheckFailure(c, self.describe_read(read), "no queue line after a DRAM read",
+                               "a queue line")
+        for beat in range(BEATS):
+            read.beats.append((beat_of(data, beat), (unknown >> (16 * beat)) & BEAT_STRB_MASK))
+            read.from_queue.append(1)
+        self.trace(read.line, f"queue line for entry {entry}")
+        self.finish_read(read)
 
     def finish_read(self, read):
         c = self.cycle
         del self.reads[read.entry]
         read.done = c
         self.read_latency_max = max(self.read_latency_max, c - read.cycle)
-        if len(set(read.from_queue)) != 1:
-            raise CheckFailure(c, self.describe_read(read), "one source for all four beats",
-                               f"from_queue {read.from_queue}")
         from_queue = read.from_queue[0]
         youngest = read.youngest
         if youngest is None:
-            wanted = 0
-        elif not youngest.full:
             wanted = 0
         elif youngest.b_cycle is not None and youngest.b_cycle <= read.cycle + 2:
             wanted = from_queue
@@ -804,12 +861,41 @@ class MemoryBench:
                 f"{k} {v}" for k, v in sorted(self.ready_drops.items())))
 
 
+@dataclass
+class Persist:
+    """A clean to physical storage: a token, or a persist write that is its own last
+    write ahead."""
+    entry: int
+    line: int
+    cycle: int
+    ahead: list
+    write: Write = None
+    done: int = None
+
+    def error(self):
+        if self.write is not None:
+            return self.write.b_error
+        return any(w.b_error for w in self.ahead if w.line == self.line)
+
+    def describe(self):
+        what = "persist write" if self.write is not None else "persist token"
+        return (f"{what} entry {self.entry} line {self.line:#x} taken in cycle {self.cycle} "
+                f"behind {len(self.ahead)} writes")
+
+
 # Helpers for directed tests
 
-def tracker_write(bench, line, strb=FULL_STRB, kind=KIND_NO_ALLOC):
+def tracker_write(bench, line, strb=FULL_STRB, kind=KIND_NO_ALLOC, entry=None):
     rng = bench.rng
-    return bench.write(WriteRequest(kind=kind, entry=rng.randrange(16), line=line,
+    if entry is None:
+        free = [e for e in range(16) if kind != KIND_PERSIST or not bench.persist_open(e)]
+        entry = rng.choice(free)
+    return bench.write(WriteRequest(kind=kind, entry=entry, line=line,
                                     data=rng.getrandbits(512), strb=strb))
+
+
+def persist_token(bench, line, entry=None):
+    return tracker_write(bench, line, strb=0, kind=KIND_PERSIST, entry=entry)
 
 
 def read(bench, entry, line, at=0):

@@ -44,7 +44,10 @@ module tb_memory
   beat_index_t                                     rd_data_beat;
   beat_t                                           rd_data_data;
   logic            [                          1:0] rd_data_err;
-  logic                                            rd_data_from_queue;
+  logic                                            rd_time_critical;
+  logic                                            queue_line_valid;
+  entry_t                                          queue_line_entry;
+  line_t                                           queue_line_data;
 
   // Tracker writes
   logic                                            wr_valid;
@@ -58,7 +61,6 @@ module tb_memory
   entry_t                                          wr_done_entry;
   line_addr_t                                      wr_done_line;
   logic            [                          1:0] wr_done_err;
-  logic                                            wr_done_notify;
 
   // DRAM
   logic                                            aw_valid;
@@ -103,6 +105,7 @@ module tb_memory
   line_addr_t      [              VictimLines-1:0] victim_line_array;
   mem_read_t                                       rd;
   mem_read_data_t                                  rd_data;
+  mem_queue_line_t                                 queue_line;
   mem_write_t                                      wr;
   mem_write_done_t                                 wr_done;
   dram_ax_t                                        aw;
@@ -123,6 +126,7 @@ module tb_memory
     rd             = '0;
     rd.entry       = rd_entry;
     rd.line        = rd_line;
+    rd.time_critical = rd_time_critical;
 
     wr             = '0;
     wr.kind        = mem_write_kind_e'(wr_kind);
@@ -170,6 +174,8 @@ module tb_memory
       .rd_i               (rd),
       .rd_data_valid_o    (rd_data_valid),
       .rd_data_o          (rd_data),
+      .queue_line_valid_o (queue_line_valid),
+      .queue_line_o       (queue_line),
       .wr_valid_i         (wr_valid),
       .wr_i               (wr),
       .wr_ready_o         (wr_ready),
@@ -218,12 +224,12 @@ module tb_memory
   assign rd_data_beat       = rd_data.beat;
   assign rd_data_data       = rd_data.data;
   assign rd_data_err        = rd_data.err;
-  assign rd_data_from_queue = rd_data.from_queue;
+  assign queue_line_entry   = queue_line.entry;
+  assign queue_line_data    = queue_line.data;
 
   assign wr_done_entry      = wr_done.entry;
   assign wr_done_line       = wr_done.line;
   assign wr_done_err        = wr_done.err;
-  assign wr_done_notify     = wr_done.notify;
 
   assign aw_id              = aw.id;
   assign aw_addr            = aw.addr;

@@ -18,7 +18,7 @@ async def aw_and_w_held_while_stalled(dut):
     for index in range(6):
         bench.write(WriteRequest(kind=KIND_PERSIST, entry=index, line=0xD000 + index,
                                  data=rng.getrandbits(512),
-                                 strb=FULL_STRB if index % 2 else rng.getrandbits(64)))
+                                 strb=FULL_STRB if index % 2 else 0))
     await bench.cycles(12)
     config.aw_ready = 1.0
     config.w_ready = 0.0

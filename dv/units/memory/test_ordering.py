@@ -2,8 +2,8 @@
 
 import cocotb
 
-from units.memory.bench import (MemoryBench, SlcRequest, done, hold_writes, read,
-                                tracker_write)
+from units.memory.bench import (MemoryBench, SlcRequest, done, hold_writes, persist_token,
+                                read, tracker_write)
 from units.memory.memory_model import (FULL_STRB, KIND_BACK_INVAL, KIND_PERSIST,
                                        SLC_READ_TO_VICTIM, SLC_WRITE)
 
@@ -77,45 +77,55 @@ async def read_waits_for_victim(dut):
 
 
 @cocotb.test()
-async def read_waits_for_partial_write(dut):
+async def persist_token_behind_writes(dut):
     bench = MemoryBench(dut)
+    config = bench.dram.config
     await bench.start()
-    rng = bench.rng
 
-    # Partial write held at DRAM
+    # Token behind held writes, one of its own line
     hold_writes(bench, True)
-    partial = tracker_write(bench, 0x4000, strb=rng.getrandbits(64) & ~1 | 2)
-    await bench.until(lambda: partial.accepted is not None, 50)
-    request = read(bench, 8, 0x4000, at=bench.cycle + 2)
-    await bench.cycles(50)
-    assert request.record is not None and not request.record.beats
-    hold_writes(bench, False)
-    record = await done(bench, request, "read behind a partial write")
-    write = partial.record
-    dut._log.info(f"partial write B in cycle {write.b_cycle}, read AR in cycle "
-                  f"{record.ar_cycle}")
-    assert record.ar_cycle is not None and record.ar_cycle >= write.b_cycle
-
-    # Full then partial write
-    hold_writes(bench, True)
-    tracker_write(bench, 0x4001)
-    tracker_write(bench, 0x4001, strb=0xFF00FF00FF00FF00, kind=KIND_BACK_INVAL)
+    tracker_write(bench, 0x4000)
+    tracker_write(bench, 0x4100)
     await bench.until(lambda: not bench.wr_queue and bench.wr_item is None, 50)
-    request = read(bench, 9, 0x4001, at=bench.cycle + 1)
+    token = persist_token(bench, 0x4000, entry=3)
     await bench.cycles(30)
-    hold_writes(bench, False)
-    record = await done(bench, request, "read behind full then partial writes")
-    assert record.from_queue == [0] * 4
-
-    # Partial then full write
-    hold_writes(bench, True)
-    tracker_write(bench, 0x4002, strb=0x00000000FFFFFFFF)
-    tracker_write(bench, 0x4002)
-    await bench.until(lambda: not bench.wr_queue and bench.wr_item is None, 50)
-    request = read(bench, 10, 0x4002, at=bench.cycle + 1)
-    record = await done(bench, request, "read behind partial then full writes")
+    assert token.record is not None and token.record.done is None
+    request = read(bench, 8, 0x4000)
+    record = await done(bench, request, "read of a line with a token behind its write")
     assert record.from_queue == [1] * 4
     hold_writes(bench, False)
+    await done(bench, token, "token behind two writes")
+    await bench.drain()
+
+    # Token with an empty queue completes at once
+    token = persist_token(bench, 0x4200, entry=4)
+    await done(bench, token, "token with nothing queued", limit=10)
+    assert token.record.done == token.record.cycle + 1
+
+    # An older write of its line fails, another line's failure does not count
+    hold_writes(bench, True)
+    config.write_errors = 1.0
+    tracker_write(bench, 0x4300)
+    await bench.until(lambda: not bench.wr_queue and bench.wr_item is None, 50)
+    failed = persist_token(bench, 0x4300, entry=5)
+    clean = persist_token(bench, 0x4301, entry=6)
+    await bench.until(lambda: not bench.wr_queue and bench.wr_item is None, 50)
+    hold_writes(bench, False)
+    await done(bench, failed, "token behind a failing write of its line")
+    await done(bench, clean, "token behind a failing write of another line")
+    config.write_errors = 0.0
+    assert failed.record.error() and not clean.record.error()
+    await bench.drain()
+
+    # Persist write completes at its own B, after the one ahead
+    hold_writes(bench, True)
+    tracker_write(bench, 0x4400)
+    own = tracker_write(bench, 0x4401, kind=KIND_PERSIST, entry=7)
+    await bench.until(lambda: not bench.wr_queue and bench.wr_item is None, 50)
+    hold_writes(bench, False)
+    await bench.until(lambda: bench.persists and bench.persists[-1].done is not None, 300,
+                      "persist write")
+    assert own.record.b_cycle is not None
     await bench.drain()
     bench.report()
 
@@ -143,7 +153,7 @@ async def write_behind_read(dut):
     config.ar_ready = 0.0
     second = read(bench, 12, 0x5001)
     await bench.cycles(3)
-    write = tracker_write(bench, 0x5001, strb=0xF0F0F0F0F0F0F0F0)
+    write = tracker_write(bench, 0x5001)
     await bench.cycles(40)
     assert write.record.aw_cycle is None, "write issued ahead of an older read of its line"
     config.ar_ready = 1.0

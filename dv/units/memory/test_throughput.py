@@ -4,7 +4,7 @@ import cocotb
 
 from units.memory.bench import MemoryBench, ReadRequest, SlcRequest, WriteRequest
 from units.memory.dram import DramConfig
-from units.memory.memory_model import (FULL_STRB, KIND_BACK_INVAL, KIND_NO_ALLOC, KIND_PERSIST,
+from units.memory.memory_model import (FULL_STRB, KIND_BACK_INVAL, KIND_NO_ALLOC,
                                        SLC_READ_TO_VICTIM, SLC_WRITE, WAYS)
 
 SLOT = 8
@@ -31,7 +31,7 @@ async def slot_budget(dut, config):
             strb=FULL_STRB, at=base)))
         requests.append(bench.read(ReadRequest(slot % 16, 0x200000 + slot, at=base + 1)))
         requests.append(bench.write(WriteRequest(
-            kind=rng.choice([KIND_BACK_INVAL, KIND_NO_ALLOC, KIND_PERSIST]),
+            kind=rng.choice([KIND_BACK_INVAL, KIND_NO_ALLOC]),
             entry=rng.randrange(16), line=0x100000 + slot, data=rng.getrandbits(512),
             at=base + 2)))
         requests.append(bench.slc_access(SlcRequest(

@@ -81,7 +81,7 @@ async def victim_buffer_full(dut):
     # Write queue filled with DRAM stalled
     config.aw_ready = 0.0
     config.w_ready = 0.0
-    writes = [bench.write(WriteRequest(kind=rng.randrange(4), entry=rng.randrange(16),
+    writes = [bench.write(WriteRequest(kind=rng.randrange(3), entry=rng.randrange(16),
                                        line=0x1000 + index, data=rng.getrandbits(512)))
               for index in range(bench.write_depth + 2)]
     await bench.cycles(bench.write_depth + 30)

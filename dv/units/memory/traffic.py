@@ -1,8 +1,8 @@
 """Random traffic for the SLC data banks and the memory port, kept within the tracker's rules."""
 
 from units.memory.bench import NUM_ENTRIES, ReadRequest, SlcRequest, WriteRequest
-from units.memory.memory_model import (FULL_STRB, SLC_READ_TO_ENTRY, SLC_READ_TO_VICTIM,
-                                       SLC_WRITE, WAYS)
+from units.memory.memory_model import (FULL_STRB, KIND_PERSIST, SLC_READ_TO_ENTRY,
+                                       SLC_READ_TO_VICTIM, SLC_WRITE, WAYS)
 
 
 class RandomTraffic:
@@ -76,9 +76,13 @@ class RandomTraffic:
         if bench.wr_item is None and not bench.wr_queue and rng.random() < self.write_load:
             line = rng.choice(self.lines)
             if not self.waiting_read(line) and not self.victim_offered(line):
-                bench.write(WriteRequest(kind=rng.randrange(4), entry=rng.randrange(NUM_ENTRIES),
-                                         line=line, data=rng.getrandbits(512),
-                                         strb=self.strobe(), at=cycle))
+                kind = rng.randrange(4)
+                entry = rng.randrange(NUM_ENTRIES)
+                token = kind == KIND_PERSIST and rng.random() < 0.5
+                if kind != KIND_PERSIST or not bench.persist_open(entry):
+                    bench.write(WriteRequest(kind=kind, entry=entry, line=line,
+                                             data=rng.getrandbits(512),
+                                             strb=0 if token else FULL_STRB, at=cycle))
 
         # Tracker read
         if not bench.rd_queue and rng.random() < self.read_load:

@@ -124,6 +124,8 @@ module tb_tracker;
       .mem_rd_o           (mem_rd),
       .mem_rd_data_valid_i(mem_rd_data_valid),
       .mem_rd_data_i      (mem_rd_data),
+      .mem_queue_line_valid_i(1'b0),
+      .mem_queue_line_i   ('0),
       .mem_wr_valid_o     (mem_wr_valid),
       .mem_wr_o           (mem_wr),
       .mem_wr_ready_i     (mem_wr_ready),
@@ -408,7 +410,6 @@ module tb_tracker;
         mem_rd_data.beat <= beat_index_t'(mem_beat);
         mem_rd_data.data <= dram_state[mem_jobs[0].line][BeatWidth*mem_beat+:BeatWidth];
         mem_rd_data.err <= ErrOkay;
-        mem_rd_data.from_queue <= 1'b0;
         if (mem_beat == BeatsPerLine - 1) begin
           mem_beat <= 0;
           void'(mem_jobs.pop_front());

@@ -1,0 +1,376 @@
+// Memory port reads
+//
+// Every tracker entry has one read slot and uses its number as ARID. A read
+// is checked once against the write queue and the SLC victim path: a queued
+// line is returned whole from the queue, a line still in the victim path is
+// returned as soon as its victim reaches the queue, and anything else goes to
+// DRAM. Queue returns have their own path into the tracker, so DRAM R is never
+// held, and AR issue serves time-critical reads first.
+`include "slh_assert.svh"
+
+module slh_mem_reads
+  import slh_pkg::*;
+#(
+    parameter int unsigned WriteDepth  = 16,
+    parameter int unsigned VictimDepth = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic running_i,
+
+    // Reads from the tracker
+    input  logic            rd_valid_i,
+    input  mem_read_t       rd_i,
+    output logic            rd_data_valid_o,
+    output mem_read_data_t  rd_data_o,
+    output logic            queue_line_valid_o,
+    output mem_queue_line_t queue_line_o,
+
+    // Write queue contents
+    input logic       [        WriteDepth-1:0] wq_valid_i,
+    input line_addr_t [        WriteDepth-1:0] wq_line_i,
+    input line_t      [        WriteDepth-1:0] wq_data_i,
+    input logic       [$clog2(WriteDepth)-1:0] wq_head_i,
+
+    // Victim path: lines on their way, and the one entering the queue
+    input logic       [       VictimDepth+1:0] victim_line_valid_i,
+    input line_addr_t [       VictimDepth+1:0] victim_line_i,
+    input logic                                victim_push_i,
+    input line_addr_t                          victim_push_line_i,
+    input logic       [$clog2(WriteDepth)-1:0] victim_push_slot_i,
+
+    // Queue slots held for a waiting return, and reads that block an AW
+    output logic       [WriteDepth-1:0] slot_held_o,
+    output logic       [NumEntries-1:0] in_flight_o,
+    output line_addr_t [NumEntries-1:0] line_o,
+
+    // DRAM read channels
+    output logic     dram_ar_valid_o,
+    input  logic     dram_ar_ready_i,
+    output dram_ax_t dram_ar_o,
+    input  logic     dram_r_valid_i,
+    output logic     dram_r_ready_o,
+    input  dram_r_t  dram_r_i,
+
+    output logic       read_error_o,
+    output line_addr_t read_error_line_o,
+    output axi_resp_e  read_error_resp_o
+);
+
+  localparam int unsigned WriteIndexWidth = $clog2(WriteDepth);
+  localparam logic [7:0] BurstLen = 8'(BeatsPerLine - 1);
+  localparam logic [2:0] BurstSize = 3'($clog2(BeatBytes));
+  localparam logic [3:0] DramCache = 4'b0011;
+
+  typedef logic [WriteIndexWidth-1:0] write_index_t;
+
+  typedef enum logic [2:0] {
+    ReadIdle    = 3'd0,
+    ReadVictim  = 3'd1,
+    ReadAddress = 3'd2,
+    ReadDram    = 3'd3,
+    ReadServe   = 3'd4
+  } read_state_e;
+
+  read_state_e  [NumEntries-1:0] state_q;
+  write_index_t [NumEntries-1:0] slot_q;
+  line_addr_t   [NumEntries-1:0] line_q;
+  logic         [NumEntries-1:0] urgent_q;
+
+  function automatic logic [VictimDepth+1:0] victim_match(logic [VictimDepth+1:0] slot_valid,
+                                                          line_addr_t [VictimDepth+1:0] slot_line,
+                                                          line_addr_t line);
+    logic [VictimDepth+1:0] match;
+    for (int v = 0; v < VictimDepth + 2; v++) begin
+      match[v] = slot_valid[v] && (slot_line[v] == line);
+    end
+    return match;
+  endfunction
+
+  // One check per cycle: a new read, else the lowest entry still waiting for
+  // its victim
+  logic       check_valid;
+  entry_t     check_entry;
+  line_addr_t check_line;
+
+  always_comb begin
+    check_valid = rd_valid_i;
+    check_entry = rd_i.entry;
+    check_line  = rd_i.line;
+    if (!rd_valid_i) begin
+      for (int e = NumEntries - 1; e >= 0; e--) begin
+        if (state_q[e] == ReadVictim) begin
+          check_valid = 1'b1;
+          check_entry = entry_t'(e);
+          check_line  = line_q[e];
+        end
+      end
+    end
+  end
+
+  // Youngest queued write of the line
+  logic         wq_hit;
+  write_index_t wq_hit_slot;
+  logic         victim_hit;
+
+  always_comb begin
+    wq_hit = 1'b0;
+    wq_hit_slot = '0;
+    for (int offset = 0; offset < WriteDepth; offset++) begin
+      if (wq_valid_i[wq_head_i+write_index_t'(offset)] &&
+          (wq_line_i[wq_head_i+write_index_t'(offset)] == check_line)) begin
+        wq_hit = 1'b1;
+        wq_hit_slot = wq_head_i + write_index_t'(offset);
+      end
+    end
+  end
+
+  // A victim on its way is younger than every queued write of its line,
+  // because a write of a line waits while a victim of it is in the path
+  assign victim_hit = |victim_match(victim_line_valid_i, victim_line_i, check_line);
+
+  // Reads waiting for the return path, lowest entry first
+  logic   serve_wait_valid;
+  entry_t serve_wait_entry;
+
+  always_comb begin
+    slot_held_o = '0;
+    serve_wait_valid = 1'b0;
+    serve_wait_entry = '0;
+    for (int e = NumEntries - 1; e >= 0; e--) begin
+      if (state_q[e] == ReadServe) begin
+        slot_held_o[slot_q[e]] = 1'b1;
+        serve_wait_valid = 1'b1;
+        serve_wait_entry = entry_t'(e);
+      end
+    end
+  end
+
+  logic         queue_match;
+  logic         serve_from_check;
+  write_index_t serve_slot;
+  entry_t       serve_entry;
+
+  assign queue_match = check_valid && !victim_hit && wq_hit;
+  assign serve_from_check = queue_match && !serve_wait_valid;
+  assign serve_entry = serve_wait_valid ? serve_wait_entry : check_entry;
+  assign serve_slot = serve_wait_valid ? slot_q[serve_wait_entry] : wq_hit_slot;
+
+  // A victim entering the queue answers the reads waiting for it, unless a
+  // younger victim of the same line is still in the path. A line can be
+  // evicted again while its first victim waits, after a full-line write
+  // filled it without a read.
+  logic [VictimDepth+1:0] push_line_match;
+  logic                   push_youngest;
+  logic [ NumEntries-1:0] push_match;
+
+  assign push_line_match = victim_match(victim_line_valid_i, victim_line_i, victim_push_line_i);
+  assign push_youngest   = $countones(push_line_match) <= 1;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      if (check_valid && (check_entry == entry_t'(e))) begin
+        push_match[e] = victim_hit && (check_line == victim_push_line_i);
+      end else begin
+        push_match[e] = (state_q[e] == ReadVictim) && (line_q[e] == victim_push_line_i);
+      end
+      push_match[e] = push_match[e] && victim_push_i && push_youngest;
+    end
+  end
+
+  // AR issue, time-critical reads first and round-robin within a class. An
+  // offered AR stays on its entry until it is taken, as AXI requires.
+  logic   [NumEntries-1:0] ar_request;
+  logic   [NumEntries-1:0] ar_grant;
+  logic                    ar_pending;
+  entry_t                  ar_next;
+  entry_t                  ar_entry;
+  logic                    ar_fire;
+  logic                    ar_held_q;
+  entry_t                  ar_held_entry_q;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      ar_request[e] = state_q[e] == ReadAddress;
+    end
+  end
+
+  slh_prio_arb #(
+      .NUM_REQ(NumEntries)
+  ) u_ar_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ar_request),
+      .urgent_i     (urgent_q),
+      .advance_i    (ar_fire && !ar_held_q),
+      .grant_o      (ar_grant),
+      .grant_index_o(ar_next),
+      .grant_valid_o(ar_pending)
+  );
+
+  assign ar_entry = ar_held_q ? ar_held_entry_q : ar_next;
+  assign ar_fire  = dram_ar_valid_o && dram_ar_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_held_q <= 1'b0;
+      ar_held_entry_q <= '0;
+    end else begin
+      ar_held_q <= dram_ar_valid_o && !dram_ar_ready_i;
+      ar_held_entry_q <= ar_entry;
+    end
+  end
+
+  assign dram_ar_valid_o = ar_pending;
+  assign dram_ar_o.id = ar_entry;
+  assign dram_ar_o.addr = {line_q[ar_entry], LineOffsetWidth'(0)};
+  assign dram_ar_o.len = BurstLen;
+  assign dram_ar_o.size = BurstSize;
+  assign dram_ar_o.burst = AxiBurstIncr;
+  assign dram_ar_o.cache = DramCache;
+  assign dram_ar_o.prot = '0;
+
+  // DRAM read data
+  logic   r_fire;
+  logic   r_last_fire;
+  entry_t r_entry;
+
+  assign dram_r_ready_o = running_i;
+  assign r_fire = dram_r_valid_i && dram_r_ready_o;
+  assign r_last_fire = r_fire && dram_r_i.last;
+  assign r_entry = entry_t'(dram_r_i.id);
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      in_flight_o[e] = (state_q[e] == ReadDram) || (state_q[e] == ReadAddress);
+    end
+  end
+
+  assign line_o = line_q;
+
+  // Read state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= '{default: ReadIdle};
+      slot_q   <= '0;
+      line_q   <= '0;
+      urgent_q <= '0;
+    end else begin
+      if (rd_valid_i) begin
+        line_q[rd_i.entry]   <= rd_i.line;
+        urgent_q[rd_i.entry] <= rd_i.time_critical;
+      end
+
+      if (check_valid) begin
+        slot_q[check_entry] <= wq_hit_slot;
+        if (victim_hit) begin
+          state_q[check_entry] <= ReadVictim;
+        end else if (queue_match) begin
+          state_q[check_entry] <= serve_from_check ? ReadIdle : ReadServe;
+        end else begin
+          state_q[check_entry] <= ReadAddress;
+        end
+      end
+
+      if (serve_wait_valid) begin
+        state_q[serve_wait_entry] <= ReadIdle;
+      end
+
+      for (int e = 0; e < NumEntries; e++) begin
+        if (push_match[e]) begin
+          state_q[e] <= ReadServe;
+          slot_q[e]  <= victim_push_slot_i;
+        end
+      end
+
+      if (ar_fire) begin
+        state_q[ar_entry] <= ReadDram;
+      end
+
+      if (r_last_fire) begin
+        state_q[r_entry] <= ReadIdle;
+      end
+    end
+  end
+
+  // Queue return, one whole line per cycle
+  entry_t queue_entry_q;
+  line_t  queue_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_line_valid_o <= 1'b0;
+      queue_entry_q <= '0;
+    end else begin
+      queue_line_valid_o <= serve_wait_valid || serve_from_check;
+      queue_entry_q <= serve_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    queue_data_q <= wq_data_i[serve_slot];
+  end
+
+  assign queue_line_o = '{entry: queue_entry_q, data: queue_data_q};
+
+  // DRAM beats arrive in order within a burst, so we count them per entry
+  beat_index_t [NumEntries-1:0] r_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_beat_q <= '0;
+    end else if (r_fire) begin
+      r_beat_q[r_entry] <= dram_r_i.last ? '0 : r_beat_q[r_entry] + beat_index_t'(1);
+    end
+  end
+
+  assign rd_data_valid_o = r_fire;
+  assign rd_data_o.entry = r_entry;
+  assign rd_data_o.beat  = r_beat_q[r_entry];
+  assign rd_data_o.data  = dram_r_i.data;
+  assign rd_data_o.err   = (dram_r_i.resp == AxiRespOkay) ? ErrOkay : ErrData;
+
+  // Read errors, reported once per burst with the first error response
+  logic      [NumEntries-1:0] r_error_q;
+  axi_resp_e [NumEntries-1:0] r_error_resp_q;
+  logic                       r_error_seen;
+  axi_resp_e                  r_error_resp;
+
+  assign r_error_seen = r_error_q[r_entry] || (dram_r_i.resp != AxiRespOkay);
+  assign r_error_resp = r_error_q[r_entry] ? r_error_resp_q[r_entry] : dram_r_i.resp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_error_q <= '0;
+      r_error_resp_q <= '{default: AxiRespOkay};
+      read_error_o <= 1'b0;
+      read_error_line_o <= '0;
+      read_error_resp_o <= AxiRespOkay;
+    end else begin
+      if (r_fire) begin
+        r_error_q[r_entry] <= r_error_seen && !dram_r_i.last;
+        r_error_resp_q[r_entry] <= r_error_resp;
+      end
+      read_error_o <= r_last_fire && r_error_seen;
+      read_error_line_o <= line_q[r_entry];
+      read_error_resp_o <= r_error_resp;
+    end
+  end
+
+  // Checks
+  `SLH_ASSERT(ReadSlotFree, rd_valid_i |-> state_q[rd_i.entry] == ReadIdle)
+  `SLH_ASSERT(ReadDataExpected, r_fire |-> state_q[r_entry] == ReadDram)
+  `SLH_ASSERT(ReadBurstLength,
+              r_fire && dram_r_i.last |-> r_beat_q[r_entry] == beat_index_t'(BeatsPerLine - 1))
+  `SLH_ASSERT(ArStable, dram_ar_valid_o && !dram_ar_ready_i |=> dram_ar_valid_o && $stable
+                        (dram_ar_o))
+  `SLH_ASSERT(ArGrantRequested, (ar_grant & ~ar_request) == '0)
+  `SLH_ASSERT(ArHeldStillWaiting, ar_held_q |-> ar_request[ar_held_entry_q])
+  `SLH_ASSERT(
+      ServedSlotQueued,
+      serve_wait_valid || serve_from_check |-> wq_valid_i[serve_slot] || slot_held_o[serve_slot])
+  `SLH_ASSERT(QueuedLineNotRead, check_valid && wq_hit |=> !in_flight_o[$past(check_entry)])
+  `SLH_COVER(ReturnWaitsForPath, check_valid && queue_match && serve_wait_valid)
+  `SLH_COVER(ReadWaitsForVictim, check_valid && victim_hit)
+
+endmodule
