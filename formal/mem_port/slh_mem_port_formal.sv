@@ -204,6 +204,7 @@ module slh_mem_port_formal
   logic [UsedEntries-1:0]               guarded_q;
   seq_t [UsedEntries-1:0]               guard_q;
   logic [UsedEntries-1:0]               waited_q;
+  logic [UsedEntries-1:0]               arrived_hit_q;
 
   logic                                 guard_hit;
   seq_t                                 guard_seq;
@@ -218,6 +219,17 @@ module slh_mem_port_formal
         guard_hit = 1'b1;
         guard_seq = seq;
       end
+    end
+  end
+
+  // The free victim path can drop a line without a push, so a read that met
+  // the path is not held to the queue
+  logic buffer_hit;
+
+  always_comb begin
+    buffer_hit = 1'b0;
+    for (int v = 0; v < VictimDepth + 2; v++) begin
+      buffer_hit = buffer_hit || (buffer_line_valid_i[v] && (buffer_line_i[v] == rd_line_i));
     end
   end
 
@@ -255,6 +267,7 @@ module slh_mem_port_formal
       r_beats_q <= '0;
       guarded_q <= '0;
       waited_q <= '0;
+      arrived_hit_q <= '0;
       aw_wait_q <= 1'b0;
       w_wait_q <= 1'b0;
       ar_wait_q <= 1'b0;
@@ -318,6 +331,7 @@ module slh_mem_port_formal
           rd_beats_q[e] <= '0;
           rd_line_q[e] <= rd_line_i;
           guarded_q[e] <= guard_hit && !(b_fire && (guard_seq == b_q));
+          arrived_hit_q[e] <= guard_hit && !buffer_hit;
           waited_q[e] <= 1'b0;
           guard_q[e] <= guard_seq;
         end
@@ -412,35 +426,15 @@ module slh_mem_port_formal
         end
       end
 
-      // AR and AW of one line are never offered together, and neither is
-      // offered while the other direction of its line is outstanding
-      if (dram_ar_valid && dram_aw_valid) begin
-        assert (dram_ar.addr != dram_aw.addr);
-      end
-      if (dram_aw_valid) begin
-        for (int e = 0; e < UsedEntries; e++) begin
-          if (at_dram_q[e]) begin
-            assert (dram_aw.addr[AddrWidth-1:LineOffsetWidth] != line_addr_t'(rd_line_q[e]));
-          end
-        end
-      end
-      if (dram_ar_valid) begin
+      // An AR is first offered only while no write of its line is queued, so
+      // DRAM never sees a read after a write of its line. A write may pass a
+      // read already offered, whose data the tracker drops.
+      if (dram_ar_valid && !ar_wait_q) begin
         for (int k = 0; k < WriteDepth; k++) begin
           seq_t seq;
           seq = b_q + seq_t'(k);
-          if (queued(seq, b_q, aw_q)) begin
+          if (queued(seq, b_q, push_q)) begin
             assert (dram_ar.addr[AddrWidth-1:LineOffsetWidth] != line_addr_t'(ref_line_q[slot(seq)]));
-          end
-        end
-      end
-
-      // DRAM never holds a read and a write of one line at the same time
-      for (int e = 0; e < UsedEntries; e++) begin
-        for (int k = 0; k < WriteDepth; k++) begin
-          seq_t seq;
-          seq = b_q + seq_t'(k);
-          if (at_dram_q[e] && queued(seq, b_q, aw_q)) begin
-            assert (ref_line_q[slot(seq)] != rd_line_q[e]);
           end
         end
       end
@@ -449,6 +443,8 @@ module slh_mem_port_formal
       // that waited for a write goes to DRAM after its B, and W stalls while
       // an older write completes
       cover (queue_line_valid);
+      cover (queue_line_valid && (queue_line.entry < entry_t'(UsedEntries)) &&
+             !arrived_hit_q[queue_line.entry]);
       cover (wr_done_valid && persist_token_q && (wr_done.err != ErrOkay));
       cover (ar_fire && (dram_ar.id < 4'(UsedEntries)) && waited_q[dram_ar.id]);
       cover (w_wait_q && b_fire);
@@ -458,7 +454,7 @@ module slh_mem_port_formal
       if (rd_data_valid) begin
         assert (rd_data.entry < entry_t'(UsedEntries));
         if (rd_data.entry < entry_t'(UsedEntries)) begin
-          assert (rd_busy_q[rd_data.entry]);
+          assert (rd_busy_q[rd_data.entry] && !arrived_hit_q[rd_data.entry]);
         end
       end
       if (queue_line_valid) begin

@@ -2,10 +2,10 @@
 //
 // Writes are whole lines and go through one in-order queue on a single AWID,
 // keeping their data until the B response, so DRAM applies them in order and
-// a read of a queued line is answered from the queue. A queued write waits
-// for any DRAM read of its line still in flight, so DRAM never holds both. A
-// clean to physical storage leaves a record that completes once every write
-// queued ahead of it has its B.
+// a read of a queued line is answered from the queue. A write never waits for
+// a read: a DRAM read of its line still in flight lost its line to a later
+// transaction, and its data is dropped. A clean to physical storage leaves a
+// record that completes once every write queued ahead of it has its B.
 `include "slh_assert.svh"
 
 module slh_mem_port
@@ -138,28 +138,13 @@ module slh_mem_port
   assign push_count = write_count_t'(push_wr) + write_count_t'(push_victim);
   assign victim_slot = push_wr ? wq_tail_q + write_index_t'(1) : wq_tail_q;
 
-  // AW waits while a DRAM read of the same line is in flight or offered. The
-  // read side decides its AR from the same state in the same cycle.
-  logic       [NumEntries-1:0] read_in_flight;
-  line_addr_t [NumEntries-1:0] read_line;
-  logic                        aw_blocked;
-
-  always_comb begin
-    aw_blocked = 1'b0;
-    for (int e = 0; e < NumEntries; e++) begin
-      if (read_in_flight[e] && (read_line[e] == wq_line_q[wq_aw_q])) begin
-        aw_blocked = 1'b1;
-      end
-    end
-  end
-
   // AW runs at most one line ahead of the W burst in progress, so a write's B
   // comes within the DRAM limit of its AWVALID and never more than a few
   // writes are outstanding at DRAM
   logic aw_room;
 
   assign aw_room = (32'(wq_unsent_w_q) - 32'(wq_unsent_aw_q)) <= 1;
-  assign dram_aw_valid_o = (wq_unsent_aw_q != '0) && !aw_blocked && aw_room;
+  assign dram_aw_valid_o = (wq_unsent_aw_q != '0) && aw_room;
   assign dram_aw_o.id = DramWriteId;
   assign dram_aw_o.addr = {wq_line_q[wq_aw_q], LineOffsetWidth'(0)};
   assign dram_aw_o.len = BurstLen;
@@ -303,9 +288,10 @@ module slh_mem_port
       .victim_push_i      (push_victim),
       .victim_push_line_i (victim_i.line),
       .victim_push_slot_i (victim_slot),
+      .write_push_i       (push_wr),
+      .write_push_line_i  (wr_i.line),
+      .write_push_slot_i  (wq_tail_q),
       .slot_held_o        (slot_held),
-      .in_flight_o        (read_in_flight),
-      .line_o             (read_line),
       .dram_ar_valid_o    (dram_ar_valid_o),
       .dram_ar_ready_i    (dram_ar_ready_i),
       .dram_ar_o          (dram_ar_o),
@@ -342,7 +328,5 @@ module slh_mem_port
   `SLH_ASSERT(BForOldestSentLine,
               b_fire |-> wq_valid_q[wq_head_q] && (32'(wq_unsent_w_q) < 32'(wq_count_q)))
 
-  // AR and AW of one line are never offered together
-  `SLH_ASSERT(ArAwApart, dram_ar_valid_o && dram_aw_valid_o |-> dram_ar_o.addr != dram_aw_o.addr)
 
 endmodule

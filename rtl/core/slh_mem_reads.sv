@@ -4,8 +4,10 @@
 // is checked once against the write queue and the SLC victim path: a queued
 // line is returned whole from the queue, a line still in the victim path is
 // returned as soon as its victim reaches the queue, and anything else goes to
-// DRAM. Queue returns have their own path into the tracker, so DRAM R is never
-// held, and AR issue serves time-critical reads first.
+// DRAM. A line that enters the queue also answers the reads of it that have
+// not offered their AR yet, so no AR ever follows a queued write of its line.
+// Queue returns have their own path into the tracker, so DRAM R is never held,
+// and AR issue serves time-critical reads first.
 `include "slh_assert.svh"
 
 module slh_mem_reads
@@ -39,10 +41,13 @@ module slh_mem_reads
     input line_addr_t                          victim_push_line_i,
     input logic       [$clog2(WriteDepth)-1:0] victim_push_slot_i,
 
-    // Queue slots held for a waiting return, and reads that block an AW
-    output logic       [WriteDepth-1:0] slot_held_o,
-    output logic       [NumEntries-1:0] in_flight_o,
-    output line_addr_t [NumEntries-1:0] line_o,
+    // Tracker line entering the queue
+    input logic                                write_push_i,
+    input line_addr_t                          write_push_line_i,
+    input logic       [$clog2(WriteDepth)-1:0] write_push_slot_i,
+
+    // Queue slots held for a waiting return
+    output logic [WriteDepth-1:0] slot_held_o,
 
     // DRAM read channels
     output logic     dram_ar_valid_o,
@@ -87,6 +92,17 @@ module slh_mem_reads
     return match;
   endfunction
 
+  // The queue comes in as arguments, so an assertion samples it with the line
+  function automatic logic queued(logic [WriteDepth-1:0] slot_valid,
+                                  line_addr_t [WriteDepth-1:0] slot_line, line_addr_t line);
+    logic found;
+    found = 1'b0;
+    for (int slot = 0; slot < WriteDepth; slot++) begin
+      found = found || (slot_valid[slot] && (slot_line[slot] == line));
+    end
+    return found;
+  endfunction
+
   // One check per cycle: a new read, else the lowest entry still waiting for
   // its victim
   logic       check_valid;
@@ -127,7 +143,9 @@ module slh_mem_reads
 
   // A victim on its way is younger than every queued write of its line,
   // because a write of a line waits while a victim of it is in the path
-  assign victim_hit = |victim_match(victim_line_valid_i, victim_line_i, check_line);
+  assign victim_hit = |victim_match(
+      victim_line_valid_i, victim_line_i, check_line
+  ) || (victim_push_i && (victim_push_line_i == check_line));
 
   // Reads waiting for the return path, lowest entry first
   logic   serve_wait_valid;
@@ -146,12 +164,16 @@ module slh_mem_reads
     end
   end
 
+  // A tracker line entering the queue in the check cycle is the youngest
+  logic         check_takes_write;
   logic         queue_match;
   logic         serve_from_check;
   write_index_t serve_slot;
   entry_t       serve_entry;
 
-  assign queue_match = check_valid && !victim_hit && wq_hit;
+  assign check_takes_write = check_valid && !victim_hit && write_push_i &&
+      (write_push_line_i == check_line);
+  assign queue_match = check_valid && !victim_hit && !check_takes_write && wq_hit;
   assign serve_from_check = queue_match && !serve_wait_valid;
   assign serve_entry = serve_wait_valid ? serve_wait_entry : check_entry;
   assign serve_slot = serve_wait_valid ? slot_q[serve_wait_entry] : wq_hit_slot;
@@ -159,22 +181,37 @@ module slh_mem_reads
   // A victim entering the queue answers the reads waiting for it, unless a
   // younger victim of the same line is still in the path. A line can be
   // evicted again while its first victim waits, after a full-line write
-  // filled it without a read.
+  // filled it without a read. A line entering the queue also answers a read
+  // of it that has not offered its AR. Such a read lost its line to a later
+  // transaction, so its data is dropped anyway, and answering it here keeps
+  // DRAM from seeing the read after the write.
   logic [VictimDepth+1:0] push_line_match;
   logic                   push_youngest;
-  logic [ NumEntries-1:0] push_match;
+  logic [ NumEntries-1:0] ar_offered;
+  logic [ NumEntries-1:0] take_victim;
+  logic [ NumEntries-1:0] wait_victim;
+  logic [ NumEntries-1:0] take_write;
+  logic [ NumEntries-1:0] not_offered;
 
   assign push_line_match = victim_match(victim_line_valid_i, victim_line_i, victim_push_line_i);
   assign push_youngest   = $countones(push_line_match) <= 1;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
+      not_offered[e] = (state_q[e] == ReadAddress) && !ar_offered[e];
       if (check_valid && (check_entry == entry_t'(e))) begin
-        push_match[e] = victim_hit && (check_line == victim_push_line_i);
+        take_victim[e] = victim_hit && (check_line == victim_push_line_i);
+        wait_victim[e] = 1'b0;
+        take_write[e]  = check_takes_write;
       end else begin
-        push_match[e] = (state_q[e] == ReadVictim) && (line_q[e] == victim_push_line_i);
+        take_victim[e] = ((state_q[e] == ReadVictim) || not_offered[e]) &&
+            (line_q[e] == victim_push_line_i);
+        wait_victim[e] = not_offered[e] && (line_q[e] == victim_push_line_i);
+        take_write[e] = not_offered[e] && (line_q[e] == write_push_line_i);
       end
-      push_match[e] = push_match[e] && victim_push_i && push_youngest;
+      take_victim[e] = take_victim[e] && victim_push_i && push_youngest;
+      wait_victim[e] = wait_victim[e] && victim_push_i && !push_youngest;
+      take_write[e]  = take_write[e] && write_push_i;
     end
   end
 
@@ -211,6 +248,12 @@ module slh_mem_reads
   assign ar_entry = ar_held_q ? ar_held_entry_q : ar_next;
   assign ar_fire  = dram_ar_valid_o && dram_ar_ready_i;
 
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      ar_offered[e] = dram_ar_valid_o && (ar_entry == entry_t'(e));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_held_q <= 1'b0;
@@ -240,14 +283,6 @@ module slh_mem_reads
   assign r_last_fire = r_fire && dram_r_i.last;
   assign r_entry = entry_t'(dram_r_i.id);
 
-  always_comb begin
-    for (int e = 0; e < NumEntries; e++) begin
-      in_flight_o[e] = (state_q[e] == ReadDram) || (state_q[e] == ReadAddress);
-    end
-  end
-
-  assign line_o = line_q;
-
   // Read state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -265,6 +300,8 @@ module slh_mem_reads
         slot_q[check_entry] <= wq_hit_slot;
         if (victim_hit) begin
           state_q[check_entry] <= ReadVictim;
+        end else if (check_takes_write) begin
+          state_q[check_entry] <= ReadServe;
         end else if (queue_match) begin
           state_q[check_entry] <= serve_from_check ? ReadIdle : ReadServe;
         end else begin
@@ -277,9 +314,16 @@ module slh_mem_reads
       end
 
       for (int e = 0; e < NumEntries; e++) begin
-        if (push_match[e]) begin
+        if (take_write[e]) begin
+          state_q[e] <= ReadServe;
+          slot_q[e]  <= write_push_slot_i;
+        end
+        if (take_victim[e]) begin
           state_q[e] <= ReadServe;
           slot_q[e]  <= victim_push_slot_i;
+        end
+        if (wait_victim[e]) begin
+          state_q[e] <= ReadVictim;
         end
       end
 
@@ -369,7 +413,9 @@ module slh_mem_reads
   `SLH_ASSERT(
       ServedSlotQueued,
       serve_wait_valid || serve_from_check |-> wq_valid_i[serve_slot] || slot_held_o[serve_slot])
-  `SLH_ASSERT(QueuedLineNotRead, check_valid && wq_hit |=> !in_flight_o[$past(check_entry)])
+  `SLH_ASSERT(QueuedLineNotRead, check_valid && wq_hit |=> !ar_request[$past(check_entry)])
+  `SLH_ASSERT(NoArAfterQueuedWrite, dram_ar_valid_o && !ar_held_q |-> !queued(
+                                    wq_valid_i, wq_line_i, line_q[ar_entry]))
   `SLH_COVER(ReturnWaitsForPath, check_valid && queue_match && serve_wait_valid)
   `SLH_COVER(ReadWaitsForVictim, check_valid && victim_hit)
 

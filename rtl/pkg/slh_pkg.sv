@@ -475,11 +475,10 @@ package slh_pkg;
   } slc_data_rsp_t;
 
   // Memory write queue in lines, and the longest wait of a clean to physical
-  // storage for the writes queued ahead of it: reads that hold a queued AW
-  // (AR issue and the DRAM limit), the W beats of a full queue, the last B,
-  // its own completion and those of the other cleans ahead
+  // storage for the writes queued ahead of it: the W beats of a full queue,
+  // the last B, its own completion and those of the other cleans ahead
   localparam int unsigned MemWriteDepth = 32;
-  localparam int unsigned MemPersistWaitCycles = (43 + 40) + 4 * MemWriteDepth + 40 + 1 + 11;
+  localparam int unsigned MemPersistWaitCycles = 4 * MemWriteDepth + 40 + 1 + 11;
 
   // Tracker to memory port
   typedef struct packed {

@@ -1,13 +1,13 @@
 [options]
 
 [gold]
-read_slang -DSYNTHESIS -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_fifo.sv rtl/common/slh_ram_sp.sv rtl/common/slh_rr_arb.sv rtl/core/slh_mem_port.sv dv/mutants/equiv/m27_mem_port.sv --top m27_mem_port -G Mutant=0 -G WriteDepth=2 -G VictimDepth=1
+read_slang -DSYNTHESIS -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_fifo.sv rtl/common/slh_ram_sp.sv rtl/common/slh_rr_arb.sv rtl/common/slh_prio_arb.sv rtl/core/slh_mem_persist.sv rtl/core/slh_mem_reads.sv rtl/core/slh_mem_port.sv dv/mutants/equiv/m27_mem_port.sv --top m27_mem_port -G Mutant=0 -G WriteDepth=2 -G VictimDepth=1
 prep -top m27_mem_port
 memory_map
 opt_clean
 
 [gate]
-read_slang -DSYNTHESIS -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_fifo.sv rtl/common/slh_ram_sp.sv rtl/common/slh_rr_arb.sv rtl/core/slh_mem_port.sv dv/mutants/equiv/m27_mem_port.sv --top m27_mem_port -G Mutant=1 -G WriteDepth=2 -G VictimDepth=1
+read_slang -DSYNTHESIS -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_fifo.sv rtl/common/slh_ram_sp.sv rtl/common/slh_rr_arb.sv rtl/common/slh_prio_arb.sv rtl/core/slh_mem_persist.sv rtl/core/slh_mem_reads.sv rtl/core/slh_mem_port.sv dv/mutants/equiv/m27_mem_port.sv --top m27_mem_port -G Mutant=1 -G WriteDepth=2 -G VictimDepth=1
 prep -top m27_mem_port
 memory_map
 opt_clean
@@ -17,12 +17,14 @@ opt_clean
 [match *]
 gold-nomatch read
 gold-nomatch u_port.rd_i
-gold-nomatch u_port.check_*
-gold-nomatch u_port.wq_hit*
-gold-nomatch u_port.victim_hit
-gold-nomatch u_port.serve_start*
-gold-nomatch u_port.serve_from_check
-gold-nomatch u_port.queue_match
+gold-nomatch u_port.u_reads.rd_i
+gold-nomatch u_port.u_reads.check_*
+gold-nomatch u_port.u_reads.wq_hit*
+gold-nomatch u_port.u_reads.victim_hit
+gold-nomatch u_port.u_reads.serve_*
+gold-nomatch u_port.u_reads.queue_match
+gold-nomatch u_port.u_reads.take_*
+gold-nomatch u_port.u_reads.wait_victim
 
 [strategy simple]
 use sat

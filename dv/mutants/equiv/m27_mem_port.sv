@@ -13,6 +13,8 @@ module m27_mem_port
     input  mem_read_t      rd_i,
     output logic           rd_data_valid_o,
     output mem_read_data_t rd_data_o,
+    output logic            queue_line_valid_o,
+    output mem_queue_line_t queue_line_o,
 
     input  logic            wr_valid_i,
     input  mem_write_t      wr_i,

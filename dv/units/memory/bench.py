@@ -522,6 +522,11 @@ class MemoryBench:
                                f"{write.source} write queued while the older one is still "
                                "in the victim buffer")
         self.memory.enter_queue(write, self.cycle)
+        # A read still open when a newer line of it enters the queue has lost its
+        # line, and the tracker drops its data
+        for read in self.reads.values():
+            if read.line == write.line and read.cycle < self.cycle:
+                read.stale = True
 
     def accept_write(self, request):
         c = self.cycle
@@ -617,11 +622,6 @@ class MemoryBench:
             raise CheckFailure(c, write.describe(), "AWID 0, AWLEN 3, AWSIZE 4, INCR, aligned",
                                f"AWID {fields[0]}, AWLEN {fields[1]}, AWSIZE {fields[2]}, "
                                f"AWBURST {fields[3]}, offset {fields[4]}")
-        for read in self.reads.values():
-            if read.line == line and read.cycle < write.cycle:
-                raise CheckFailure(c, f"{self.describe_read(read)}, then {write.describe()}",
-                                   "the write's AW after the read's last beat",
-                                   f"AW while the read is open ({len(read.beats)} beats out)")
         self.memory.aw_index += 1
         write.aw_cycle = c
         self.trace(line, f"AW for write #{write.number}")
@@ -758,6 +758,9 @@ class MemoryBench:
         read.done = c
         self.read_latency_max = max(self.read_latency_max, c - read.cycle)
         from_queue = read.from_queue[0]
+        if read.stale:
+            self.stats["stale_reads_from_queue" if from_queue else "stale_reads_from_dram"] += 1
+            return
         youngest = read.youngest
         if youngest is None:
             wanted = 0

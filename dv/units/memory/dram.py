@@ -1,6 +1,6 @@
 """AXI4 DRAM slave with bounded latency, backpressure and error responses."""
 
-from collections import Counter, deque
+from collections import deque
 from dataclasses import dataclass, field
 
 from units.memory.memory_model import BEATS, CheckFailure, beat_of, initial_line, merge
@@ -68,8 +68,7 @@ class DramModel:
         self.w_beats = deque()
         self.b_queue = deque()
         self.b_hold = None
-        self.read_lines = Counter()
-        self.write_lines = Counter()
+        self.write_lines = {}
 
     def line(self, line):
         if line not in self.memory:
@@ -143,7 +142,7 @@ class DramModel:
         if s["b_valid"] and s["b_ready"]:
             burst = self.b_queue.popleft()
             self.b_hold = None
-            self.write_lines[burst.line] -= 1
+            self.write_lines[burst.line].remove(burst.accepted)
             self.writes_done += 1
             self.write_latency_max = max(self.write_latency_max, cycle - burst.first_valid)
             events.append(("b", burst.line, burst.error))
@@ -166,14 +165,14 @@ class DramModel:
             raise CheckFailure(cycle, f"AR with ARID {ident} for line {line:#x}",
                                "one outstanding DRAM read per ARID",
                                f"ARID {ident} still has line {self.reads[ident].line:#x} open")
-        if self.write_lines[line]:
+        # A read offered before the write's AW may still be taken after it
+        if any(accepted < self.ar_first for accepted in self.write_lines.get(line, [])):
             raise CheckFailure(cycle, f"AR for line {line:#x} (ARID {ident})",
-                               "no DRAM read while a write of the line is outstanding at DRAM",
-                               "a write of the line had AW accepted and no B yet")
+                               "no DRAM read offered while a write of the line is outstanding",
+                               "a write of the line had AW accepted before ARVALID and no B yet")
         due = max(cycle + 1, self.ar_first + self.latency() - (BEATS - 1))
         error = self.rng.random() < self.config.read_errors
         self.reads[ident] = ReadBurst(ident, line, cycle, due, error, self.ar_first)
-        self.read_lines[line] += 1
         self.ar_first = None
         return ("ar", ident, line, error)
 
@@ -183,19 +182,16 @@ class DramModel:
         burst.beat += 1
         if burst.beat == BEATS:
             del self.reads[burst.ident]
-            self.read_lines[burst.line] -= 1
             self.reads_done += 1
             self.read_latency_max = max(self.read_latency_max, cycle - burst.first_valid)
         return ("r", burst.ident, burst.beat - 1, burst.error)
 
     def accept_write(self, cycle, s):
+        # A write may pass a read of its line still at DRAM, whose data the
+        # home drops, so its order against that read is free
         line = s["aw_addr"] >> 6
-        if self.read_lines[line]:
-            raise CheckFailure(cycle, f"AW for line {line:#x}",
-                               "no DRAM write while a read of the line is outstanding at DRAM",
-                               "a read of the line had AR accepted and its last R beat not sent")
         self.aw_queue.append(WriteBurst(line, self.aw_first, cycle))
-        self.write_lines[line] += 1
+        self.write_lines.setdefault(line, []).append(cycle)
         self.aw_first = None
         self.complete_writes(cycle)
         return ("aw", line)

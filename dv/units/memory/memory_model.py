@@ -138,6 +138,7 @@ class Read:
     ar_cycle: int = None
     r_beats: int = 0
     dram_error: bool = False
+    stale: bool = False
     done: int = None
 
 

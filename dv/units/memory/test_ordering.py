@@ -136,7 +136,7 @@ async def write_behind_read(dut):
     config = bench.dram.config
     await bench.start()
 
-    # Read in flight at DRAM
+    # Read in flight at DRAM: the write does not wait for it
     config.min_latency = config.max_latency
     first = read(bench, 11, 0x5000)
     await bench.until(lambda: first.record is not None and first.record.ar_cycle is not None, 50)
@@ -146,21 +146,33 @@ async def write_behind_read(dut):
     await bench.until(lambda: write.record is not None and write.record.aw_cycle is not None, 200)
     dut._log.info(f"read's last beat in cycle {record.done}, write AW in cycle "
                   f"{write.record.aw_cycle}")
-    assert write.record.aw_cycle > record.done - 1
+    assert write.record.aw_cycle < record.done, "write held behind a read of its line"
+    assert record.stale
     await bench.drain()
 
-    # Read held at AR
+    # Read offered and held at AR keeps its AR, the write goes ahead
     config.ar_ready = 0.0
     second = read(bench, 12, 0x5001)
     await bench.cycles(3)
     write = tracker_write(bench, 0x5001)
     await bench.cycles(40)
-    assert write.record.aw_cycle is None, "write issued ahead of an older read of its line"
+    assert write.record.aw_cycle is not None, "write held behind an offered read of its line"
     config.ar_ready = 1.0
     record = await done(bench, second, "read held at AR")
+    assert record.from_queue == [0] * 4
     await bench.drain()
-    dut._log.info(f"read's last beat in cycle {record.done}, write AW in cycle "
-                  f"{write.record.aw_cycle}")
+
+    # Read not yet offered is answered by the line entering the queue
+    config.ar_ready = 0.0
+    held = read(bench, 12, 0x5003)
+    waiting = read(bench, 13, 0x5004)
+    await bench.cycles(3)
+    write = tracker_write(bench, 0x5004)
+    record = await done(bench, waiting, "read answered by a queued line")
+    assert record.from_queue == [1] * 4 and record.ar_cycle is None
+    config.ar_ready = 1.0
+    await done(bench, held, "read held at AR")
+    await bench.drain()
 
     # Read answered from the queue
     config.min_latency = 1
