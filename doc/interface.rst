@@ -1287,12 +1287,18 @@ Partial writes
 A partial write piece is merged into the current line inside its tracker
 entry, and the whole line is then written into the SLC or, when the piece
 gets no SLC way, into the memory write queue. The current line comes from
-the owning cluster's dirty snoop data, else from the SLC, else from DRAM.
-So a partial piece that misses the SLC always reads its line from DRAM,
+the owning cluster's dirty snoop data, else from the SLC, else from memory.
+A memory read returns the newest line that is queued toward DRAM or in the
+victim path, as every read does, and DRAM's copy only when there is none.
+So a partial piece that misses the SLC always reads its line from memory,
 whether or not it allocates a way. For example, a non-snoopable 4-byte
 write to 0x4008 in a region whose SLC way mask is empty reads line 0x4000
 from DRAM, replaces bytes 8 to 11 and queues the 64-byte line. If that DRAM
-read fails, nothing is written and the piece answers SLVERR.
+read fails, nothing is written and the piece answers SLVERR. A snoopable
+piece has still sent its snoops, so clean cluster copies are invalidated
+and the filter entry is removed, and no data is lost because those copies
+were clean. A dirty copy would have been the current line, and then the
+DRAM read does not matter.
 
 Latency of bursts
 ~~~~~~~~~~~~~~~~~
@@ -1310,10 +1316,14 @@ DRAM master
 Every DRAM burst is one line: INCR, four beats of 16 bytes, line aligned,
 with every write strobe set. Reads use the tracker entry as ARID, so up to
 16 reads can be outstanding with different IDs. Every write uses AWID 0, so
-the controller applies them in order. The home never has a read and a write
-of the same line outstanding at DRAM together, so the controller may order
-reads and writes as it likes. The home keeps ``dram_r_ready_o`` and
-``dram_b_ready_o`` high whenever it is out of reset.
+the controller applies them in order. The controller may order reads and
+writes of one line as it likes, because the home never first asserts
+ARVALID for a line while a write of that line is in flight. A write of a
+line can be issued while a read of that line is in flight. That read
+belongs to a transaction that has already handed the line on, and the home
+drops its data. The home keeps ``dram_r_ready_o`` and ``dram_b_ready_o``
+high from the third cycle after ``rst_ni`` rises, when the rest of the
+block leaves reset.
 
 The controller must keep these rules, and the testbench DRAM checks them:
 
@@ -1328,10 +1338,13 @@ The controller must keep these rules, and the testbench DRAM checks them:
 * Every write response arrives within 40 cycles of the first cycle of its
   AWVALID.
 
-A read is outstanding from its AR handshake to its last R beat, and a write
-from its AW handshake to its B. If the controller is slower, every result
-is still correct, but the latency bounds no longer hold and the write queue
-can fill. A full write queue stalls the SLC victim path and the tracker's
+For these rules a read is outstanding from its AR handshake to its last R
+beat, and a write from its AW handshake to its B. For the order rule above a
+read is in flight from the first cycle of its ARVALID to the cycle of its
+last R handshake, and a write from the first cycle of its AWVALID to the
+cycle of its B handshake, both ends included. If the controller is slower,
+every result is still correct, but the latency bounds no longer hold and
+the write queue can fill. A full write queue stalls the SLC victim path and the tracker's
 writes, and with them the transactions that need a victim or a write.
 
 Memory write queue
@@ -1343,16 +1356,16 @@ copy of a clean to physical storage, and IO and cluster writes that find no
 SLC way. A write never leaves a partial line in the queue, because a
 partial IO write is merged into the whole line first (see `Partial
 writes`_). The queue issues AW and W in queue order, and a line leaves the
-queue at its B. AW runs at most one line ahead of the W burst in progress,
-so W beats follow their AW closely and a write's B can come within the 40
-cycles of the rule above.
+queue at its B. In a cycle where the tracker and the victim buffer both
+deliver a line, the tracker's line is queued first. AW runs at most one
+line ahead of the W burst in progress, so W beats follow their AW closely
+and a write's B can come within the 40 cycles of the rule above.
 
-A queued write waits to issue its AW while a DRAM read of its line is
-outstanding or waiting for its AR, so the rule above holds. Such a read can
-only be one whose data is no longer needed, because a read that finds its
-line queued is never sent to DRAM. The wait is at most the read's AR wait
-plus 40 cycles, and the queue is sized so that it absorbs the lines that
-arrive meanwhile under the slot budget.
+A queued write never waits for a read. A read that finds its line queued is
+never sent to DRAM, and a line that enters the queue also answers every
+read of it whose AR has not been offered yet. So an AR already on the
+channel, or a read already at DRAM, is the only read of a line that a write
+of it can meet, and that read has lost its line to a later transaction.
 
 Reads of queued lines
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1383,10 +1396,12 @@ from the SLC.
 
 With nothing dirty, the home queues a persist token instead. A token takes
 no room in the write queue and sends nothing to DRAM. It is placed behind
-every write that an earlier lookup has committed to the queue, including an
-SLC victim of any line that is still in the victim read stages or the
-victim buffer, and it completes in the cycle after the last of those writes
-has its B. Completions leave in token order, at most one per cycle.
+every write in the queue when it arrives, and it completes in the cycle
+after the last of those writes has its B. Every earlier write of its own
+line is among them: a transaction hands its line on only once its write is
+queued, and a token waits at the queue input while an SLC victim of its line
+is still in the victim read stages or the victim buffer. Completions leave
+in the order the port took them, at most one per cycle.
 
 The clean answers an error when a DRAM write of its line fails before it
 completes. For a copied line that is the copy's own B. For a token it is
@@ -1400,8 +1415,9 @@ DRAM errors
 
 A DRAM read error (SLVERR or DECERR on any beat of the burst) gives the
 requester ``ErrData`` or SLVERR, leaves no copy in the SLC and changes no
-line. A DRAM write error is logged with its line and its response and sets
-``IRQ_STATUS[2]``. The line is not written again, and a later read of it
+line. It is logged in the DRAM read log and sets ``IRQ_STATUS[3]``, also
+when the read was the line read of a partial write. A DRAM write error is
+logged with its line and its response and sets ``IRQ_STATUS[2]``. The line is not written again, and a later read of it
 returns what DRAM returns.
 
 Admission and regions
