@@ -159,9 +159,14 @@ The SLC has two banks on the low set bit. Each access reads or writes a
 whole line with byte enables. A way that an entry will still read or write
 is pinned and cannot be chosen as a victim. Dirty victims go through a
 victim buffer into the memory write queue. The memory port issues reads with
-the tracker entry as ARID and writes in order on one write ID. While a line
-is on its way to DRAM, it stays visible to reads in the victim buffer or the
-write queue.
+the tracker entry as ARID and writes in order on one write ID. The queue
+holds whole lines only, because a partial IO write reads its line and merges
+its bytes in its tracker entry first. While a line is on its way to DRAM, it
+stays visible to reads in the victim buffer or the write queue, and a read
+of it gets the newest copy from there in one cycle on a path of its own,
+without waiting for DRAM. A clean to physical storage with nothing dirty
+leaves only a persist token in the port, which completes once every write
+queued ahead of it has its B.
 
 Maintenance engine
 ~~~~~~~~~~~~~~~~~~
@@ -187,7 +192,7 @@ the engine never waits for a row. Lines of one command are all different,
 so there is never a second operation on a line in flight. The two SLC
 classes read the line from the SLC when it is dirty and put it into the
 memory write queue, then finish with the line. For clean to physical
-storage we watch the memory port's write responses of requester 8 and
+storage we watch the memory port's persist completions of requester 8 and
 match them by line, which is how a DRAM write error reaches the engine's
 error log.
 

@@ -313,63 +313,75 @@ is revised, so most rows below have no fix and no test yet.
        SLC line must still be read back for the write queue, so ``Hm`` is
        at least 43 and the reset case of a cluster at least 386.
      - high
-     - None yet. Proposed: write the snoop line into the SLC and the write
-       queue from the tracker's buffer in the same cycles.
-     - none yet (no maintenance engine)
+     - Fixed. The entry sends the snoop line to the SLC and to the write
+       queue from its own buffer, with two grants taken in either order,
+       and keeps the line until both are done. Nothing is read back.
+     - ``test_trk_persist_sources``, and the ``Hm`` check in every test
    * - RV2-2
      - L is evicted from the SLC in cycle c, and a clean to physical
        storage of L looks up in c+1, finds nothing dirty and queues its
        write before the victim data reaches the queue, so it completes
        while DRAM holds old data.
      - high
-     - None needed in the RTL as built. The clean is retried by the lookup
-       and waits behind the victim claim, and a write of a line waits while
-       a victim of that line is on its way from the SLC, so the two reach
-       DRAM in age order. A barrier must keep the same rule.
-     - none yet
+     - Fixed. A persist token waits at the queue input while a victim of
+       its line is in the read stages or the victim buffer, as writes do,
+       so it counts the victim among the writes ahead of it.
+     - ``test_mem_persist`` (``test_mem_persist_behind_victim``),
+       ``memory_random``
    * - RV2-3
      - A barrier completes after an older write of its line got SLVERR, so
        the clean to physical storage is answered without error.
      - medium
-     - Proposal only: the barrier keeps an error flag set by older writes.
-     - none yet
+     - Fixed. Each token keeps an error flag that a failed B of an older
+       write of its line sets, and the clean answers ``ErrData``.
+     - ``test_mem_persist`` (``test_mem_persist_write_error``),
+       ``memory_ordering``, the memory port proof
    * - RV2-4
      - A barrier behind 15 queued writes waits 100 cycles, so a cluster
        that cleans to physical storage stays near 383 + 100, also with a
        second write ID, and AXI has no write interleaving across IDs.
      - high
-     - None yet. Proposed: a barrier waits only for older writes of its
-       own line, and a persist takes over an unissued victim of its line.
-     - ``test_latency_clean_physical``
+     - The wait stays, as the term ``Wp`` = 180 of the clean's own bound,
+       and no other transaction waits for it. A token takes no queue slot
+       and issues nothing, and no read waits for a write any more.
+     - ``test_mem_persist`` (``test_mem_persist_behind_queue``),
+       ``test_latency_clean_physical``, ``TermSWp`` in every test
    * - RV2-5
      - A merge read holds a partial write's AW for up to 40 cycles, and the
        in-order queue then backs up by about 10 lines under the slot
        budget and overflows its 16 lines.
      - high
-     - Proposal only: let AW issue pass the writes of a line with a read in
-       flight and match B responses in issue order.
-     - none yet
+     - Fixed without reordering. No write waits for a read: a line that
+       enters the queue answers every read of it that has not offered its
+       AR, and a read already at DRAM has lost its line, so its data is
+       dropped. The queue holds 32 lines.
+     - ``memory_ordering`` (``write_behind_read``), the memory port proof
    * - RV2-6
      - Two reads that need the single merge buffer in adjacent cycles. The
        second waits up to 46 cycles plus the merge, far over ``S``.
      - medium
-     - Proposal only: merge in the tracker entry's own line buffer.
-     - none yet
+     - Fixed. There is no merge buffer. A partial write merges in its
+       tracker entry's own line buffer, and its line read goes through the
+       same queue compare as any read.
+     - ``test_mem_partial`` (``test_mem_partial_over_queue``),
+       ``test_latency_io``
    * - RV2-7
      - A read checks a registered "AW offered" flag in the cycle the AW is
        first offered, so it issues its AR with a write of the line
        outstanding, or the AW is withdrawn.
      - medium
-     - Proposal only: decide AR issue and AW offer for a line from one
-       compare in one cycle.
-     - none yet
+     - Fixed. AW has no read-side condition, so it is never withdrawn. A
+       read's AR is decided once, from the compare that also serves it from
+       the queue, and a line entering the queue takes over the reads of it
+       that have not offered their AR.
+     - ``test_mem_same_cycle``, the DRAM pin checker and
+       ``NoArAfterQueuedWrite`` in every test, the memory port proof
    * - RV2-8
      - With a second write ID, a persist write of L on ID 1 and a later
        victim of L on ID 0 reach DRAM in the wrong order.
      - high
-     - Proposal only: no write of a line on either ID is offered while a
-       write of that line on the other ID is outstanding.
-     - none yet
+     - Not needed. Every write keeps the single AWID 0.
+     - The memory port proof (every AW carries AWID 0)
    * - RV2-9
      - A best-effort cluster read evicts a filter entry of a time-critical
        line, and its back-invalidation runs at best-effort priority, so

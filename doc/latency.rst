@@ -69,9 +69,9 @@ Terms
      - One maintenance line operation ahead, when the engine is in the host
        mask. Lookup and snoop round, then the dirty line is written into the
        SLC. SLC-only operations release the line once it is in the write
-       queue. A clean to physical storage also copies the SLC line into the
-       write queue, which takes at least 3 more cycles that the figure does
-       not count yet (design review RV2-1).
+       queue. A clean to physical storage writes its dirty line into the
+       SLC and into the write queue in the same cycles, so the copy adds
+       nothing.
      - 3 + 32 + 5 = 40, or 0 if the engine cannot reach the region
    * - ``B``
      - One back-invalidation ahead, from its release to the release of the
@@ -158,39 +158,53 @@ of the arbiters as built (round-robin over every entry), not measurements.
    * - Victim in the SLC victim buffer
      - ``S`` (DRAM read)
      - A read of a line that is on its way from the SLC to the write queue
-       waits until the line is in the queue and is then served from it.
-       The buffer holds four lines and moves one per cycle while the queue
-       has room, so the wait is at most 6 cycles, and serving takes 5. This
-       fits in the 46 cycles of the DRAM read.
-   * - Partial write in the write queue
-     - ``Wp``, its own term
-     - A read of a line with a partial write queued (a no-allocate IO write,
-       a clean to physical storage with nothing dirty, which queues a write
-       with no strobes, or a partial write after a DRAM read error) waits
-       until that write's response. The queue holds 16 lines in order on
-       one write ID, so ``Wp`` = 4 x 16 + 40 = 104 cycles, the W beats of
-       every queued line and then the response. A cluster in the reset case can meet it through
-       a clean to physical storage of the same line, so that case is open.
+       waits until the line is in the queue and is then answered from it.
+       The two read stages and the four buffer slots move one line per
+       cycle while the queue has room, so the wait is at most 6 cycles,
+       plus the return path below. This fits in the 46 cycles of the DRAM
+       read. The queue drains one line per 4 cycles, as fast as the slot
+       budget of two line writes per 8 cycles fills it, and no write waits
+       for a read, so it has room unless writes arrive in a burst of more
+       than about 21 lines beyond the 11 that wait for their B at the
+       budget.
+   * - Write queued for the line
+     - Nothing
+     - The write queue holds whole lines only. A partial IO write merges
+       its bytes into the line in its tracker entry first, and a clean to
+       physical storage with nothing dirty queues a persist token, which is
+       no write. So a read of a queued line is answered from the queue and
+       never waits for a DRAM write response.
    * - Write queue ahead of a clean to physical storage
      - ``Wp``, for its own requester
-     - Its response waits for its DRAM write response behind every older
-       queued write, up to ``Wp``, and its service is checked against
-       ``S + Wp``. Nobody else waits for it, because the line is handed on
-       once the copy is queued.
+     - The clean completes in the cycle after every write queued ahead of
+       it has its B. The queue holds at most 32 lines, no write waits for a
+       read, AW runs at most one line ahead of the W burst in progress, and
+       W takes 4 cycles per line, so the last B comes within 4 x 32 + 40
+       cycles. Completions leave one per cycle, and at most 11 other cleans
+       (one per other entry that can hold a cluster or engine transaction)
+       can complete ahead. ``Wp`` = 128 + 40 + 1 + 11 = 180 cycles. Nobody
+       else waits for it, because the line is handed on once the copy or
+       token is queued.
    * - DRAM read address issue
      - ``S`` (DRAM read)
-     - The memory port offers one AR at a time, round-robin over the
-       entries with a read to issue, so a read waits for at most one AR of
-       every other entry. Open.
+     - The memory port offers one AR at a time. Time-critical reads go
+       first, round-robin among themselves, then the others. DRAM takes an
+       AR within one cycle of ARVALID (its acceptance rule), and every
+       entry has at most one read, so an AR occupies the channel for at
+       most 2 cycles. A time-critical read waits at most 2 cycles for each
+       other time-critical entry and 1 cycle for an AR already offered,
+       2U - 1 cycles with U time-critical entries in all. A best-effort
+       read can also be passed by reads that arrive while it waits, one
+       per entry admitted meanwhile, which is one per 8-cycle slot. Its
+       wait W satisfies W <= 2 (16 + W / 8), so it is at most 43 cycles.
    * - Return path from the write queue
      - ``S`` (DRAM read)
-     - A read served from the queue holds DRAM read data for 4 cycles. DRAM
-       does not count those cycles against its 40, but the reads behind
-       them wait. Each read that hits the queue adds 4 cycles. Open. With
-       the AXI ports saturating and every DRAM read at 40 cycles, a cluster
-       ReadShared had its DRAM data up to 55 cycles after its release,
-       against 3 + 46 = 49 in the figures, and reached ``S`` = 59
-       (``test_latency_io``).
+     - The queue returns a whole line to the tracker in one cycle on a path
+       of its own, so DRAM read data is never held back. Reads waiting for
+       that path go lowest entry first, one per cycle, so a read waits at
+       most 15 cycles when every other entry hits the queue at once. A read
+       answered from the queue therefore has its line within 1 + 15 + 6
+       cycles of its lookup answer, inside the 46 of the DRAM read.
    * - Response and data channel of the requester
      - ``S`` (response)
      - One response and one line at a time per port, round-robin over the
