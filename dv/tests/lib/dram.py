@@ -260,7 +260,8 @@ class DramModel:
 
     def set_ready(self, name, room, owed):
         """Ready is owed when VALID was already waiting in the last cycle, or
-        inside a write burst. Only a ready that is not owed may stall."""
+        for WREADY from an AW handshake to the last beat of its burst. Only a
+        ready that is not owed may stall."""
         ready = int(room)
         if room and not owed and self.stalls and self.rng.random() < 0.25:
             ready = 0
@@ -286,7 +287,7 @@ class DramModel:
         writes = len(self.addresses) + len(self.responses)
         self.set_ready("arready", reads < MAX_OUTSTANDING, self.ar_since is not None)
         self.set_ready("awready", writes < MAX_OUTSTANDING, self.aw_since is not None)
-        self.set_ready("wready", True, self.w_since is not None or bool(self.beats))
+        self.set_ready("wready", True, self.w_since is not None or bool(self.beats) or bool(self.addresses))
 
         if self.current is None:
             if self.at_limit:
@@ -318,24 +319,30 @@ class DramModel:
 
 
 class DramChecker:
-    """Rules of the DRAM master seen at the pins. A read is outstanding from
+    """Rules of the DRAM master seen at the pins. A read is in flight from
     its first cycle of ARVALID to its last R handshake and a write from its
-    first cycle of AWVALID to its B handshake, both cycles included."""
+    first cycle of AWVALID to its B handshake, both cycles included. No read
+    may start while a write of its line is in flight. A write may start
+    over a read of its line, whose data the home then drops, and overlaps
+    counts those."""
 
     def __init__(self, dram):
         self.dram = dram
         self.pins = dram.pins
-        self.whole_lines = False
-        self.rready_high = False
         self.reset()
 
     def reset(self):
         self.reads = {}
         self.writes = []
+        self.bursts_owed = 0
         self.ar_waiting = None
         self.aw_waiting = None
+        # Most of the home leaves reset two cycles after rst_ni through its
+        # synchronizer, so the readies are checked from the third cycle on
+        self.settle = 3
         self.reads_checked = 0
         self.writes_checked = 0
+        self.overlaps = 0
 
     def fail(self, last, message):
         self.dram.fail(f"cycle {last}: {message}")
@@ -344,47 +351,59 @@ class DramChecker:
         pins = self.pins
         ar_line = line_of(pins.read("araddr")) if arvalid else None
         aw_line = line_of(pins.read("awaddr")) if awvalid else None
-        reading = set(self.reads.values())
+        reading = {line for line, _ in self.reads.values()}
         if self.ar_waiting is not None:
-            reading.add(self.ar_waiting)
-        writing = set(self.writes)
+            reading.add(self.ar_waiting[0])
+        writing = {line: since for line, since in self.writes}
         if self.aw_waiting is not None:
-            writing.add(self.aw_waiting)
+            writing[self.aw_waiting[0]] = self.aw_waiting[1]
 
         # New requests against what is outstanding
         if arvalid and self.ar_waiting is None:
             ident = pins.read("arid")
             if ar_line in writing:
-                self.fail(last, f"read of {ar_line:#x} issued while a write of the line is outstanding")
+                self.fail(last, f"read of {ar_line:#x} issued while a write of the line, offered in cycle "
+                                f"{writing[ar_line]}, is outstanding")
             if ident in self.reads:
-                self.fail(last, f"ARID {ident} reused while its read of {self.reads[ident]:#x} is outstanding")
+                self.fail(last, f"ARID {ident} reused while its read of {self.reads[ident][0]:#x} is outstanding")
             self.reads_checked += 1
         if awvalid and self.aw_waiting is None:
             if aw_line in reading:
-                self.fail(last, f"write of {aw_line:#x} issued while a read of the line is outstanding")
+                self.overlaps += 1
+            if self.bursts_owed > 1:
+                self.fail(last, f"write of {aw_line:#x} offered while {self.bursts_owed} AWs wait for the end "
+                                f"of their W bursts")
             self.writes_checked += 1
         if arvalid and awvalid and ar_line == aw_line:
             self.fail(last, f"read and write of {ar_line:#x} offered in the same cycle")
-        if wvalid and self.whole_lines and pins.read("wstrb") != FULL_STROBE:
+        if wvalid and pins.read("wstrb") != FULL_STROBE:
             self.fail(last, f"write beat with strobes {pins.read('wstrb'):#06x}")
-        if pins.last.get("bvalid") and not bready:
-            self.fail(last, "BREADY low while B is valid")
-        if self.rready_high and pins.last.get("rvalid") and not rready:
-            self.fail(last, "RREADY low while R is valid")
+        if self.settle:
+            self.settle -= 1
+        else:
+            if not bready:
+                self.fail(last, "BREADY low")
+            if not rready:
+                self.fail(last, "RREADY low")
 
         # Handshakes of this cycle
         if arvalid:
+            since = last if self.ar_waiting is None else self.ar_waiting[1]
             if self.dram.ready["arready"]:
-                self.reads[pins.read("arid")] = ar_line
+                self.reads[pins.read("arid")] = (ar_line, since)
                 self.ar_waiting = None
             else:
-                self.ar_waiting = ar_line
+                self.ar_waiting = (ar_line, since)
+        if wvalid and self.dram.ready["wready"] and pins.read("wlast"):
+            self.bursts_owed -= 1
         if awvalid:
+            since = last if self.aw_waiting is None else self.aw_waiting[1]
             if self.dram.ready["awready"]:
-                self.writes.append(aw_line)
+                self.bursts_owed += 1
+                self.writes.append((aw_line, since))
                 self.aw_waiting = None
             else:
-                self.aw_waiting = aw_line
+                self.aw_waiting = (aw_line, since)
         if pins.last.get("rvalid") and rready and pins.last.get("rlast"):
             self.reads.pop(pins.last.get("rid"), None)
         if pins.last.get("bvalid") and bready and self.writes:
