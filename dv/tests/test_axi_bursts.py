@@ -429,10 +429,7 @@ async def test_axi_region_change_mid_burst(dut):
     await env.regs.program_region(region)
 
     # The lines of the earlier pieces changed and the others did not. The
-    # failed partial piece still put its bytes into DRAM.
-    line, data, strobe = pieces[0]
-    env.model.dram[line] = merge(env.model.dram_line(line), data, strobe)
-    env.scoreboard.write(drivers[1].name, line, env.model.dram[line])
+    # failed partial piece left its line alone.
     written = 1
     for line, data, strobe in pieces[1:]:
         result = await drivers[2].read(Burst(address_of(line), 4, 4, INCR), cache=0b0011, user=0)
