@@ -3,6 +3,7 @@
 import cocotb
 
 from lib.latency import LatencyChecker
+from lib.mem_queue import check_bounds
 from lib.registers import CLUSTERS, IO_PORTS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
     expect_equal, final_image, shared_line, start
@@ -12,7 +13,6 @@ from model.encodings import MAINT_REQUESTER, Err, Req
 TRIALS = 8
 WARMUP = 400
 GAP = 2
-SERVICE = 51
 
 
 def regions():
@@ -30,16 +30,19 @@ def regions():
 async def test_latency_clean_physical(dut):
     """The AXI ports keep the memory write queue busy with full-line writes
     whose responses come at the 40-cycle limit. Cluster 1 cleans a line
-    that nothing holds dirty to physical storage, which queues a write with
-    no strobes behind the others, and cluster 2 reads the line once the
-    clean has been admitted.
-    The read must see DRAM only after that write's response, and every
-    requester must stay within its bound. The service term of the read
-    includes the whole queue ahead, which the per-entry term checks report."""
+    that nothing holds dirty to physical storage, which queues a persist
+    token behind the writes, and cluster 2 reads the line once the clean has
+    been admitted. The token writes nothing to DRAM, the clean answers only
+    after the B of every write queued before it, and the read does not wait
+    for any of them. Only the clean's own bound includes Wp."""
     env = await start(dut, regions=regions(), seed=55, watchdog=60_000)
     env.track_model = False
-    checker = LatencyChecker(env, write_queue_regions=(0,))
-    await checker.program_bounds(env.model.regions)
+    checker = LatencyChecker(env)
+    # Software programs each BOUND with Wp, since cluster 1 cleans to
+    # physical storage in region 0. The pins hold every other transaction
+    # to its bound without Wp.
+    monitors = LatencyChecker(env, write_queue_regions=(0,))
+    await monitors.program_bounds(env.model.regions)
     env.dram.slowest = True
     ports = [IoTraffic(env, port, [best_effort_line(64 * port + index) for index in range(32)], 550 + port,
                        workers=16, write_share=1.0) for port in range(4)]
@@ -48,25 +51,33 @@ async def test_latency_clean_physical(dut):
     await env.cycles(WARMUP)
 
     waits = []
+    ahead = []
     for trial in range(TRIALS):
         line = shared_line(2200 + trial)
-        answers = len(env.dram.response_log)
+        written = len(env.dram.write_log)
         clean = env.clusters[1].request(Req.CLEAN_PHYSICAL, line)
         cleaner = checker.clusters[1]
         await env.wait_until(lambda: clean.issue_cycle is not None, 100, "clean request sent")
         index = cleaner.requests.index(clean)
         await env.wait_until(lambda: cleaner.admitted(index) is not None, 300, "clean admitted")
+        admitted = cleaner.admitted(index)
         await env.cycles(GAP)
         read = env.clusters[2].request(Req.READ_SHARED, line)
         await clean.finished.wait()
         await read.finished.wait()
         expect_equal(env, f"trial {trial}: responses", (clean.err, read.err), (Err.OKAY, Err.OKAY))
-        responses = [cycle for cycle, written in env.dram.response_log[answers:] if written == line]
-        if not responses:
-            env.fail(f"trial {trial}: the clean of {line:#x} wrote nothing to DRAM")
-        if read.end_cycle <= responses[0] or clean.end_cycle <= responses[0]:
-            env.fail(f"trial {trial}: the read (last beat {read.end_cycle}) or the clean (response "
-                     f"{clean.end_cycle}) of {line:#x} ended before the write response in cycle {responses[0]}")
+        if any(item[1] == line for item in env.dram.write_log[written:]):
+            env.fail(f"trial {trial}: the clean of {line:#x}, with nothing dirty, wrote to DRAM")
+
+        # Writes whose data had reached DRAM before the clean was admitted
+        # were queued ahead of its token
+        older = [item for item in env.dram.write_log if item[0] < admitted]
+        await env.wait_until(lambda: len(env.dram.response_log) >= len(older), 300, "older write responses")
+        last = env.dram.response_log[len(older) - 1][0] if older else None
+        if last is not None and clean.end_cycle <= last:
+            env.fail(f"trial {trial}: the clean of {line:#x} answered in cycle {clean.end_cycle}, before the B "
+                     f"of an older write in cycle {last}")
+        ahead.append(len([cycle for cycle, _ in env.dram.response_log if admitted <= cycle < clean.end_cycle]))
         waits.append(read.end_cycle - read.issue_cycle)
         env.clusters[2].silent_evict(line)
         await env.cycles(100)
@@ -75,7 +86,7 @@ async def test_latency_clean_physical(dut):
     env.dram.slowest = False
 
     env.log.info(f"reads behind a clean to physical storage took {waits} cycles from request to last beat, "
-                 f"against S = {SERVICE} for the service alone")
-    checker.check(requesters=(1, 2, 4, 5, 6, 7))
-    await checker.check_monitors()
+                 f"and the cleans waited for {ahead} write responses")
+    check_bounds(env, checker, (1, 2, 4, 5, 6, 7))
+    await monitors.check_monitors()
     await final_image(env, sample=64, rng=env.rng)
