@@ -54,6 +54,8 @@ TESTS = {
     "rtl/core/slh_snoop.sv": "test_latency_random",
     "rtl/core/slh_slc_data.sv": "memory_random",
     "rtl/core/slh_mem_port.sv": "memory_random",
+    "rtl/core/slh_mem_reads.sv": "memory_random",
+    "rtl/core/slh_mem_persist.sv": "memory_random",
     "rtl/maint/slh_maint_regs.sv": "test_maint_commands",
     "rtl/maint/slh_maint_source.sv": "test_maint_ranges",
     "rtl/maint/slh_maint.sv": "test_maint_line_states",
