@@ -75,8 +75,8 @@ module slh_mem_port_formal
   logic                         push_wr;
 
   // A token is a persist with no strobes and takes no sequence number
-  function automatic mem_write_t make_write(logic [LineBits-1:0] line, logic persist,
-                                            logic token, seq_t seq);
+  function automatic mem_write_t make_write(logic [LineBits-1:0] line, logic persist, logic token,
+                                            seq_t seq);
     mem_write_t write;
     write = '0;
     write.kind = persist ? MemWritePersist : MemWriteNoAlloc;
@@ -96,7 +96,11 @@ module slh_mem_port_formal
   assign push_wr = wr_taken && !wr_is_token;
 
   always_comb begin
-    rd = '{entry: entry_t'(rd_entry_i), line: line_addr_t'(rd_line_i), time_critical: rd_urgent_i};
+    rd = '{
+        entry: entry_t'(rd_entry_i),
+        line: line_addr_t'(rd_line_i),
+        time_critical: rd_urgent_i
+    };
     wr = make_write(wr_line_i, wr_persist_i, wr_token_i, push_q);
     victim = make_write(victim_write_line_i, 1'b0, 1'b0, push_q + seq_t'(push_wr));
     for (int v = 0; v < VictimDepth + 2; v++) begin
@@ -171,12 +175,12 @@ module slh_mem_port_formal
   logic        [WriteDepth-1:0][LineBits-1:0] ref_line_q;
   beat_index_t                                w_beat_q;
 
-  logic                                           aw_fire;
-  logic                                           w_fire;
-  logic                                           b_fire;
-  logic                                           ar_fire;
-  logic                                           r_fire;
-  logic                                           push_victim;
+  logic                                       aw_fire;
+  logic                                       w_fire;
+  logic                                       b_fire;
+  logic                                       ar_fire;
+  logic                                       r_fire;
+  logic                                       push_victim;
 
   assign push_victim = victim_valid_i && victim_ready;
   assign aw_fire = dram_aw_valid && dram_aw_ready_i;
@@ -292,11 +296,11 @@ module slh_mem_port_formal
         persist_open_q <= 1'b0;
       end
       if (wr_taken && wr_persist_i) begin
-        persist_open_q <= 1'b1;
-        persist_token_q <= wr_is_token;
+        persist_open_q   <= 1'b1;
+        persist_token_q  <= wr_is_token;
         persist_target_q <= push_q + seq_t'(push_wr);
-        persist_line_q <= wr_line_i;
-        persist_error_q <= wr_is_token && b_fire && b_error && (b_line == wr_line_i);
+        persist_line_q   <= wr_line_i;
+        persist_error_q  <= wr_is_token && b_fire && b_error && (b_line == wr_line_i);
       end
       push_q <= push_q + seq_t'(push_wr) + seq_t'(push_victim);
       if (aw_fire) begin
@@ -434,7 +438,8 @@ module slh_mem_port_formal
           seq_t seq;
           seq = b_q + seq_t'(k);
           if (queued(seq, b_q, push_q)) begin
-            assert (dram_ar.addr[AddrWidth-1:LineOffsetWidth] != line_addr_t'(ref_line_q[slot(seq)]));
+            assert (dram_ar.addr[AddrWidth-1:LineOffsetWidth] !=
+                    line_addr_t'(ref_line_q[slot(seq)]));
           end
         end
       end

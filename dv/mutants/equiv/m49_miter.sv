@@ -35,14 +35,18 @@ module m49_miter
 
   // Lines and entries narrowed to one bit, and every queue slot holding its
   // own number as data, so a served line names its slot
-  mem_read_t                          rd;
-  line_addr_t [ WriteDepth-1:0]       wq_line;
-  line_t      [ WriteDepth-1:0]       wq_data;
-  line_addr_t [VictimDepth+1:0]       victim_line;
-  dram_r_t                            dram_r;
+  mem_read_t                    rd;
+  line_addr_t [ WriteDepth-1:0] wq_line;
+  line_t      [ WriteDepth-1:0] wq_data;
+  line_addr_t [VictimDepth+1:0] victim_line;
+  dram_r_t                      dram_r;
 
   always_comb begin
-    rd = '{entry: entry_t'(rd_entry_i), line: line_addr_t'(rd_line_i), time_critical: rd_urgent_i};
+    rd = '{
+        entry: entry_t'(rd_entry_i),
+        line: line_addr_t'(rd_line_i),
+        time_critical: rd_urgent_i
+    };
     for (int s = 0; s < WriteDepth; s++) begin
       wq_line[s] = line_addr_t'(wq_line_i[s]);
       wq_data[s] = line_t'(s + 1);
@@ -53,29 +57,29 @@ module m49_miter
     dram_r = '{id: 4'(dram_r_id_i), data: '0, resp: dram_r_resp_i, last: dram_r_last_i};
   end
 
-  logic            gold_rd_data_valid;
-  mem_read_data_t  gold_rd_data;
-  logic            gold_queue_line_valid;
-  mem_queue_line_t gold_queue_line;
-  logic [WriteDepth-1:0] gold_slot_held;
-  logic            gold_ar_valid;
-  dram_ax_t        gold_ar;
-  logic            gold_r_ready;
-  logic            gold_read_error;
-  line_addr_t      gold_read_error_line;
-  axi_resp_e       gold_read_error_resp;
+  logic                             gold_rd_data_valid;
+  mem_read_data_t                   gold_rd_data;
+  logic                             gold_queue_line_valid;
+  mem_queue_line_t                  gold_queue_line;
+  logic            [WriteDepth-1:0] gold_slot_held;
+  logic                             gold_ar_valid;
+  dram_ax_t                         gold_ar;
+  logic                             gold_r_ready;
+  logic                             gold_read_error;
+  line_addr_t                       gold_read_error_line;
+  axi_resp_e                        gold_read_error_resp;
 
-  logic            gate_rd_data_valid;
-  mem_read_data_t  gate_rd_data;
-  logic            gate_queue_line_valid;
-  mem_queue_line_t gate_queue_line;
-  logic [WriteDepth-1:0] gate_slot_held;
-  logic            gate_ar_valid;
-  dram_ax_t        gate_ar;
-  logic            gate_r_ready;
-  logic            gate_read_error;
-  line_addr_t      gate_read_error_line;
-  axi_resp_e       gate_read_error_resp;
+  logic                             gate_rd_data_valid;
+  mem_read_data_t                   gate_rd_data;
+  logic                             gate_queue_line_valid;
+  mem_queue_line_t                  gate_queue_line;
+  logic            [WriteDepth-1:0] gate_slot_held;
+  logic                             gate_ar_valid;
+  dram_ax_t                         gate_ar;
+  logic                             gate_r_ready;
+  logic                             gate_read_error;
+  line_addr_t                       gate_read_error_line;
+  axi_resp_e                        gate_read_error_resp;
 
   // Both are read as black boxes here and swapped for the two copies later
   slh_mem_reads u_gold (
