@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Run the top-level tests of the hn build under Verilator and report line and branch coverage."""
+"""Run the top-level tests of the hn build and the memory unit tests under Verilator and report
+line and branch coverage."""
 
 import argparse
 import concurrent.futures
@@ -20,10 +21,24 @@ REPO = HERE.parent.parent
 sys.path.insert(0, str(REPO / "dv"))
 import run_test  # noqa: E402
 
-TOP = "tb_hn"
-FILE_LIST = "rtl/hn.f"
-WRAPPER = "dv/tb/tb_hn.sv"
 ACCESS_CONFIG = HERE / "tb_access.vlt"
+
+
+@dataclass
+class Bench:
+    """A testbench top that coverage runs, with the file list its tests name."""
+    top: str
+    file_list: str
+    sources: list
+
+
+# The memory port's rarer paths (reads waiting for a victim or for the return
+# path) need more victims at once than admission lets top-level traffic make,
+# so its own bench counts too
+BENCHES = [
+    Bench("tb_hn", "rtl/hn.f", ["-f", "rtl/hn.f", "dv/tb/tb_hn.sv"]),
+    Bench("tb_memory", "dv/units/memory/memory.f", ["-f", "dv/units/memory/memory.f"]),
+]
 EXCLUSIONS = HERE / "exclusions"
 RTL_PREFIX = "rtl/"
 TARGET = 90.0
@@ -31,7 +46,7 @@ AREAS = 20
 
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--vpi", "--prefix", "Vtop", "-o", "Vtop",
-    "--top-module", TOP, "--timescale", "1ns/1ps",
+    "--timescale", "1ns/1ps",
     "--timing", "--assert", "--coverage-line", "--coverage-user",
     # GCC spent over 20 minutes on the unsplit functions of the model
     "--output-split-cfuncs", "1000",
@@ -60,6 +75,7 @@ class ReportError(Exception):
 @dataclass
 class Build:
     name: str
+    bench: Bench
     parameters: list
     directory: Path = None
     error: str = ""
@@ -103,7 +119,9 @@ def split_args(words):
 def select_jobs(tests):
     jobs, builds = [], {}
     for test in tests:
-        if test.top != TOP or not test.cocotb or test.files != [FILE_LIST]:
+        bench = next((b for b in BENCHES if test.top == b.top and test.files == [b.file_list]),
+                     None)
+        if bench is None or not test.cocotb:
             continue
         job = Job(test)
         try:
@@ -112,8 +130,8 @@ def select_jobs(tests):
             job.error = str(error)
             jobs.append(job)
             continue
-        name = "_".join(p.replace("=", "") for p in parameters) or "default"
-        job.build = builds.setdefault(name, Build(name, parameters))
+        name = "_".join([bench.top] + [p.replace("=", "") for p in parameters])
+        job.build = builds.setdefault(name, Build(name, bench, parameters))
         jobs.append(job)
     return jobs, list(builds.values())
 
@@ -136,8 +154,9 @@ def build_model(build, root, jobs, library, harness):
     verilate = ["verilator", *VERILATOR_FLAGS,
                 "-Mdir", str(build.directory / "obj"),
                 "-LDFLAGS", f"-Wl,-rpath,{library} -L{library} -lcocotbvpi_verilator",
+                "--top-module", build.bench.top,
                 *[f"-G{parameter}" for parameter in build.parameters],
-                str(ACCESS_CONFIG), "-f", FILE_LIST, WRAPPER, str(harness)]
+                str(ACCESS_CONFIG), *build.bench.sources, str(harness)]
     compile_model = ["make", "-C", str(build.directory / "obj"), "-j", str(jobs),
                      "-f", "Vtop.mk", *MAKE_FLAGS]
     log_path = build.directory / "build.log"
@@ -452,7 +471,8 @@ def write_summary(path, units, covers, outcomes, exclusions, excluded, timing):
     passed = sum(1 for o in outcomes if o.passed)
     failed = sum(1 for o in outcomes if not o.passed and not o.test.known)
     known = sum(1 for o in outcomes if not o.passed and o.test.known)
-    add("Line and branch coverage of the hn build under Verilator (make coverage)")
+    add("Line and branch coverage of the hn build and the memory unit bench under Verilator "
+        "(make coverage)")
     add("")
     add(f"Tests: {len(outcomes)} run, {passed} passed, {failed} failed, {known} known issues")
     add(f"Time: {timing}")
@@ -573,12 +593,12 @@ def main():
         wanted = [name for name in options.tests.split(",") if name]
         unknown = [name for name in wanted if name not in {j.test.name for j in jobs}]
         if unknown:
-            print(f"coverage: no {TOP} test named {', '.join(unknown)}", file=sys.stderr)
+            print(f"coverage: no covered test named {', '.join(unknown)}", file=sys.stderr)
             return 2
         jobs = [job for job in jobs if job.test.name in wanted]
         builds = [b for b in builds if any(job.build is b for job in jobs)]
     if not jobs:
-        print(f"coverage: {options.list} lists no cocotb test of {TOP}", file=sys.stderr)
+        print(f"coverage: {options.list} lists no cocotb test of a covered bench", file=sys.stderr)
         return 2
 
     if options.report_only:
