@@ -277,8 +277,10 @@ class LookupModel:
                 fill = way is not None
         pin = request.kind in (KIND_ACCESS, KIND_SLC_DIRTY) and (
             (slc_hit and plan != PLAN_NONE) or fill)
+        # A partial write reads its line even without a way, because the
+        # write queue takes whole lines only (interface, Partial writes)
         dram = (request.kind == KIND_ACCESS and d["data"] and not slc_hit
-                and (plan == PLAN_READ or fill))
+                and (plan in (PLAN_READ, PLAN_WRITE) or fill))
 
         if plan in (PLAN_WRITE, PLAN_SNOOP_DATA) and slc_hit:
             tags[way].dirty = True
