@@ -338,21 +338,28 @@ module slh_mem_reads
   end
 
   // Queue return, one whole line per cycle
+  logic   serve;
   entry_t queue_entry_q;
   line_t  queue_data_q;
+
+  assign serve = serve_wait_valid || serve_from_check;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_line_valid_o <= 1'b0;
       queue_entry_q <= '0;
     end else begin
-      queue_line_valid_o <= serve_wait_valid || serve_from_check;
-      queue_entry_q <= serve_entry;
+      queue_line_valid_o <= serve;
+      if (serve) begin
+        queue_entry_q <= serve_entry;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    queue_data_q <= wq_data_i[serve_slot];
+    if (serve) begin
+      queue_data_q <= wq_data_i[serve_slot];
+    end
   end
 
   assign queue_line_o = '{entry: queue_entry_q, data: queue_data_q};
