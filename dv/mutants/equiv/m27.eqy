@@ -21,6 +21,7 @@ gold-nomatch u_port.u_reads.rd_i
 gold-nomatch u_port.u_reads.check_*
 gold-nomatch u_port.u_reads.wq_hit*
 gold-nomatch u_port.u_reads.victim_hit
+gold-nomatch u_port.u_reads.serve
 gold-nomatch u_port.u_reads.serve_*
 gold-nomatch u_port.u_reads.queue_match
 gold-nomatch u_port.u_reads.take_*
