@@ -72,7 +72,9 @@ Terms
    * - ``Hm``
      - One maintenance line operation ahead, when the engine is in the host
        mask. Lookup and snoop round or SLC read, then the dirty line is
-       written into the SLC or the write queue.
+       written into the SLC or the write queue. A clean to physical storage
+       writes its dirty line into the SLC and into the write queue with two
+       grants of its own, so the copy needs no second read of the SLC line.
      - Longest of ``S`` and the last three hold paths. 351 for an urgent
        entry, or 0 if the engine cannot reach the region.
    * - ``B``
@@ -289,10 +291,11 @@ allow to be taken back. ``E`` is the number of entries a requester can hold:
 pool build and 4 or 8 for the engine.
 
 ``Q(k)`` is the time until ``k`` lines have left the memory write queue. A
-line leaves at its DRAM write response. The oldest line can wait for a DRAM
-read of the same line (46 cycles) and then for its response (40 after its
-AW), so the first line leaves within 87 cycles and every later one within 5
-more, its AW and four W beats. So ``Q(k) = 87 + 5 * (k - 1)``. A tracker
+line leaves at its DRAM write response. We keep 87 cycles for the first
+line, the figure from when a queued line could wait for a DRAM read of the
+same line (46 cycles) before its AW and response (40). No write waits for a
+read any more, so it is an upper bound with margin. Every later line leaves
+within 5 more, its AW and four W beats. So ``Q(k) = 87 + 5 * (k - 1)``. A tracker
 write waits behind at most one write of each other entry, 16 lines with its
 own, and with the turns the victim buffer can put a line between each two
 of them. A victim read waits behind the victim reads granted ahead of it
@@ -364,40 +367,56 @@ case, so the bound is not yet proven for the traffic that causes it.
    * - Victim in the SLC victim buffer
      - ``S`` (DRAM read)
      - A read of a line that is on its way from the SLC to the write queue
-       waits until the line is in the queue and is then served from it.
-       The buffer holds four lines and moves one per cycle while the queue
-       has room, so the wait is at most 6 cycles, and serving takes 5. This
-       fits in the 46 cycles of the DRAM read.
-   * - Partial write in the write queue
-     - ``Wp``, its own term
-     - A read of a line with a partial write queued (a no-allocate IO write,
-       a clean to physical storage with nothing dirty, which queues a write
-       with no strobes, or a partial write after a DRAM read error) waits
-       until that write's response. The queue holds 16 lines in order on
-       one write ID, so ``Wp`` = 4 x 16 + 40 = 104 cycles, the W beats of
-       every queued line and then the response. A cluster in the reset case can meet it through
-       a clean to physical storage of the same line, so that case is open.
+       waits until the line is in the queue and is then answered from it.
+       The two read stages and the four buffer slots move one line per
+       cycle while the queue has room, so the wait is at most 6 cycles,
+       plus the return path below. This fits in the 46 cycles of the DRAM
+       read. The queue drains one line per 4 cycles, as fast as the slot
+       budget of two line writes per 8 cycles fills it, and no write waits
+       for a read, so it has room unless writes arrive in a burst of more
+       than about 21 lines beyond the 11 that wait for their B at the
+       budget.
+   * - Write queued for the line
+     - Nothing
+     - The write queue holds whole lines only. A partial IO write merges
+       its bytes into the line in its tracker entry first, and a clean to
+       physical storage with nothing dirty queues a persist token, which is
+       no write. So a read of a queued line is answered from the queue and
+       never waits for a DRAM write response.
    * - Write queue ahead of a clean to physical storage
      - ``Wp``, for its own requester
-     - Its response waits for its DRAM write response behind every older
-       queued write, up to ``Wp``, and its service is checked against
-       ``S + Wp``. Nobody else waits for it, because the line is handed on
-       once the copy is queued.
+     - The clean completes in the cycle after every write queued ahead of
+       it has its B. The queue holds at most 32 lines, no write waits for a
+       read, AW runs at most one line ahead of the W burst in progress, and
+       W takes 4 cycles per line, so the last B comes within 4 x 32 + 40
+       cycles. Completions leave one per cycle, and at most 11 other cleans
+       (one per other entry that can hold a cluster or engine transaction)
+       can complete ahead. ``Wp`` = 128 + 40 + 1 + 11 = 180 cycles. Nobody
+       else waits for it, because the line is handed on once the copy or
+       token is queued.
    * - DRAM read address issue
      - ``S`` (``War``)
-     - The memory port issues one AR at a time, urgent first and
-       round-robin, so an urgent read waits for at most two cycles per
-       grant ahead of it, counted as at the tracker's arbiters, and for a
-       best-effort address already offered. 28 cycles.
+     - The memory port offers one AR at a time. Time-critical reads go
+       first, round-robin among themselves, then the others. DRAM takes an
+       AR within one cycle of ARVALID (its acceptance rule), and every
+       entry has at most one read, so an AR occupies the channel for at
+       most 2 cycles. A time-critical read waits at most 2 cycles for each
+       other time-critical entry and 1 cycle for an AR already offered,
+       2U - 1 cycles with U time-critical entries in all. A best-effort
+       read can also be passed by reads that arrive while it waits, one
+       per entry admitted meanwhile, which is one per 8-cycle slot. Its
+       wait W satisfies W <= 2 (16 + W / 8), so it is at most 43 cycles.
+       The term checks count ``War`` from the table above (28 cycles for an
+       urgent read in the example, 288 for a best-effort read), which
+       covers both figures.
    * - Return path from the write queue
      - ``S`` (DRAM read)
-     - A read served from the queue holds DRAM read data for 4 cycles. DRAM
-       does not count those cycles against its 40, but the reads behind
-       them wait. Each read that hits the queue adds 4 cycles. Open. With
-       the AXI ports saturating and every DRAM read at 40 cycles, a cluster
-       ReadShared had its DRAM data up to 55 cycles after its release,
-       against 3 + 46 = 49 in the figures, and reached ``S`` = 59
-       (``test_latency_io``).
+     - The queue returns a whole line to the tracker in one cycle on a path
+       of its own, so DRAM read data is never held back. Reads waiting for
+       that path go lowest entry first, one per cycle, so a read waits at
+       most 15 cycles when every other entry hits the queue at once. A read
+       answered from the queue therefore has its line within 1 + 15 + 6
+       cycles of its lookup answer, inside the 46 of the DRAM read.
    * - Response and data channel of the requester
      - ``S`` (``Wch``)
      - One response and one line at a time per port, round-robin over the
@@ -569,13 +588,11 @@ gives ``S`` = 227 with write data, ``H`` = 444 and ``Hm`` = 444, and a bound
 of 3845 cycles for AXI ports 0 to 6 and 3909 for port 7, whose fourth slot
 goes to maintenance. A time-critical region changes the counts as above.
 
-The table leaves out ``Wp``. It holds only while nobody issues clean to
-physical storage to the region, because a read that meets the write such an
-operation queues waits up to ``Wp`` = 104 cycles more (design review LT-3).
-For the engine the service term is its own line operation (``Hm``) and no
-other maintenance operation can be ahead of it. A clean to physical
-storage, from a cluster or from the engine, adds ``Wp`` to the bound of its
-own requester.
+The table leaves out ``Wp``. A clean to physical storage, from a cluster or
+from the engine, adds ``Wp`` = 180 to the bound of its own requester. Nobody
+else waits for the copy or token it queues, because a read of a queued line
+is answered from the queue. For the engine the service term is its own line operation (``Hm``) and no
+other maintenance operation can be ahead of it.
 
 ``Hm`` is the longest that one engine line operation holds its line. A
 by-address operation runs the lookup, at most one snoop round to the
@@ -736,8 +753,8 @@ owns slots.
 4. Add ``Hm`` if the engine is in one of those host masks, and ``B`` if one
    of those regions is shareable.
 5. Take ``S`` with write data if ``r`` sends any.
-6. Add ``Wp`` if any requester that reaches those regions issues clean to
-   physical storage, or if an AXI port can write one of them partially.
+6. Add ``Wp`` if ``r`` itself issues clean to physical storage to those
+   regions.
 
 A transaction keeps the class of its region lookup. To make a best-effort
 region time critical, software disables the region, waits until every
@@ -775,8 +792,8 @@ eligibility of the next piece the port offers a turn. A turn takes at most
 cycles. The piece is answered within ``L(r)``, taken as the largest bound
 over the regions of the lines of every piece the port offers while the
 burst is in progress, which are the lines of the burst and of the ``K``
-other bursts below. ``Wp`` is part of it only where some requester writes
-that region partially. A line in no region is answered with its error at
+other bursts below. ``Wp`` is never part of it, because an AXI port issues
+no clean to physical storage. A line in no region is answered with its error at
 most ``W(r) + A + S`` cycles after eligibility. The port's own entry is
 free again at most ``R`` cycles after that (the retire allowance in
 `Measuring at the pins`_), and the next piece is already in the offer

@@ -66,9 +66,6 @@ package slh_tracker_pkg;
   localparam int unsigned CompAckPathCycles = 4;
   localparam int unsigned BufferReadCycles = 1;
   localparam int unsigned SnoopWriteCycles = 5;
-  // A clean to physical storage answers after its write response, behind
-  // the W beats of a full write queue (16 lines) and DRAM's 40 cycles
-  localparam int unsigned PersistWaitCycles = 4 * 16 + 40;
 
   // Costs of one grant ahead. A lookup takes two cycles because the set
   // write-back buffer drains only in cycles without a read.

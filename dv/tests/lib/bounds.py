@@ -27,9 +27,9 @@ class Terms:
     queue_line: int = 5
     # A best-effort request gets the turn after this many urgent grants
     urgent_run: int = 8
-    # Wp, for regions where a clean to physical storage or a partial AXI
-    # write can queue a write that a later read of the line waits for
-    write_queue_wait: int = 104
+    # Wp, the wait of a clean to physical storage for the writes queued
+    # ahead of its copy or token, in its own requester's bound
+    write_queue_wait: int = 180
 
 
 TERMS = Terms()

@@ -11,7 +11,7 @@ from model.encodings import FIRST_IO_REQUESTER, MAINT_REQUESTER, NUM_CLUSTERS, N
     line_of
 from model.maint_model import MaintOp
 
-from .bounds import PORT_DECODE, line_bound, register_bound, reset_table, retire_allowance
+from .bounds import PORT_DECODE, TERMS, line_bound, register_bound, reset_table, retire_allowance
 from .burst_traffic import BurstTraffic
 from .env import SEED_STRIDE
 from .maint import DONE, Maintenance, by_address
@@ -31,6 +31,9 @@ PIN_DELAY = 1
 # the monitor's end
 AXI_ELIGIBLE = {"read": 4, "write": 3}
 AXI_PIN_DELAY = {"read": 6, "write": 2}
+
+# Wp of a clean to physical storage
+WRITE_QUEUE_WAIT = TERMS.write_queue_wait
 
 # Unseen delay from a request credit pulse to the next request's eligibility
 ADMISSION_SLACK = 2
