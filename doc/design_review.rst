@@ -294,9 +294,8 @@ terms above, round-robin DRAM read address issue, and proposals for the
 memory port (a no-strobe write as a barrier, a merge of queued partial
 writes over a DRAM read, a second write ID for clean to physical storage)
 and for time-critical priority on the shared ports. A reviewer who had no
-part in it worked cases through the plan without reading the RTL. Only the
-round-robin address issue is built. The proposals stay open until the plan
-is revised, so most rows below have no fix and no test yet.
+part in it worked cases through the plan without reading the RTL. The rows
+below give the fixes as built in the revised plan of the next section.
 
 .. list-table::
    :header-rows: 1
@@ -411,10 +410,11 @@ is revised, so most rows below have no fix and no test yet.
        a controller that holds ARREADY low delays every read behind the
        one offered, whatever the arbiter.
      - high
-     - The address issue wait is counted in ``S`` (``War``), one offered
-       best-effort address included. The acceptance rule of the DRAM
-       contract is not written yet.
-     - none yet
+     - The DRAM contract has an acceptance rule (interface specification,
+       DRAM master), and the address issue wait is counted in ``S``
+       (``War``), one offered best-effort address included.
+     - The testbench DRAM keeps the rule and its pin checker runs in every
+       test
 
 The reviewer also estimated the bound with time-critical priority and
 explicit arbitration terms at about 465 cycles in the reset case of a
@@ -423,3 +423,108 @@ by beat, keeping a line's SLC way pinned for a waiting successor, and
 releasing the successor at the last response beat). So the 384-cycle
 target is not expected to hold with the shared ports as built, and the
 plan needs structural changes before the RTL changes.
+
+Review of the revised latency plan
+----------------------------------
+
+The revised plan makes every wait after admission a term with a count of
+its contenders. The shared resources grant urgent (time-critical) requests
+first, a back-invalidation is urgent in every entry, the write queue holds
+whole lines and persist tokens so that no read waits for a write, and the
+DRAM contract gains an acceptance rule. A reviewer who had no part in it
+worked cases through it without reading the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 9 29 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV3-1
+     - With the plan's own counts (12 urgent entries, 11 urgent
+       back-invalidation rounds) the reset case of a cluster comes to 661
+       cycles, or 669 with the waits of RV3-9, far over 384.
+     - high
+     - None that meets the target. The derived bound is larger still
+       (1982, latency bound, Missed target), because the room in the write
+       queue and in the victim buffer sits on the hold path. The target
+       stays 384 and the gap is a known issue. Time-critical work is kept
+       out of the pool entries (cut 1 of the review).
+     - ``test_latency_worst_case`` (measured beside the bound), term checks
+       in every test
+   * - RV3-2
+     - A best-effort read evicts a time-critical line from the filter, and
+       the back-invalidation's write into the write queue, or an SLC victim
+       read a time-critical read waits for, runs at best-effort priority.
+     - high
+     - Every step of a back-invalidation and every SLC victim read is
+       urgent, and the victim reads count as contenders at the SLC port.
+     - ``test_victim_buffer_full``, ``TermB`` in every test
+   * - RV3-3
+     - Urgent writes pass a best-effort write at the input of the in-order
+       write queue, which then blocks the head behind them.
+     - high
+     - The port into the write queue has no classes. It is round-robin and
+       takes turns with the victim buffer.
+     - ``test_latency_write_queue``
+   * - RV3-4
+     - A partial write of a line whose merge read is still at DRAM holds
+       the queue head for up to 37 cycles, and the queue overflows under
+       the slot budget.
+     - medium
+     - No write waits for a read. A read still at DRAM has lost its line,
+       so its data is dropped, and the queue holds 32 lines.
+     - ``test_mem_same_cycle``, ``memory_ordering``
+   * - RV3-5
+     - A cluster transaction in a pool entry waits for four other lines on
+       its response channel, not the 8 cycles of the plan.
+     - medium
+     - Response channels stay round-robin over every entry of the
+       requester, and ``Wch`` counts four other lines (16 cycles) for
+       every cluster entry.
+     - ``TermS`` in every test
+   * - RV3-6
+     - A region rewritten from best-effort to time-critical while a
+       best-effort transaction of it is live puts an unbounded predecessor
+       ahead of a time-critical one.
+     - medium
+     - ``REGION_BUSY`` tells software when no transaction admitted under a
+       region's old attributes is live, and the interface specification
+       gives the procedure (disable, wait, rewrite, enable).
+     - ``test_adm_regions``, ``test_tc_admission``
+   * - RV3-7
+     - Promoting a waiting best-effort request makes an AXI port outside
+       every time-critical host mask an uncounted urgent contender.
+     - medium
+     - No promotion. A best-effort request gets the turn after 8 urgent
+       grants in a row, and every urgent wait counts those turns. A bound
+       from the urgent load does not hold at the lookup, where urgent work
+       alone can fill the pipeline.
+     - ``tracker_arb_unit``. No top-level test reaches the turn.
+   * - RV3-8
+     - The SLC write and the queue copy of a clean to physical storage
+       have separate arbiters, so writing both "in the same cycles" either
+       idles the bank or loses the pair again.
+     - medium
+     - Two independent grants from the entry's own buffer, and the line
+       is held until both writes are done. ``Hm`` counts the longer path.
+     - ``test_trk_persist_sources``, ``TermHm`` in every test
+   * - RV3-9
+     - A best-effort AR already offered cannot be withdrawn, the return
+       path from the queue has no stated wait, and the two inputs of the
+       queue have no stated order.
+     - medium
+     - The offered AR is counted in ``War``. A queued line returns whole
+       in one cycle on its own path, lowest entry first (at most 15
+       cycles). The queue inputs take turns.
+     - ``test_mem_read_from_queue``, ``memory_random``
+   * - RV3-10
+     - A partial write merges over DRAM's older copy while a newer whole
+       line of it waits in the victim buffer or the queue.
+     - low
+     - A partial write reads its line through the same compare as any
+       read, so it merges over the newest queued or victim line.
+     - ``test_mem_partial`` (``test_mem_partial_over_queue``)

@@ -2,7 +2,8 @@
 
 import cocotb
 
-from lib.latency import BACK_INVALIDATION, HOLD, PIN_DELAY, SERVICE, LatencyChecker
+from lib.bounds import line_terms
+from lib.latency import PIN_DELAY, LatencyChecker
 from lib.mem_queue import (
     FILTER_SETS, SLC_SETS, DramWrites, check_bounds, flood_line, no_fill_line, one_way_line, queue_regions,
 )
@@ -24,7 +25,7 @@ class QueueReads:
     reads at least must end before that B, which shows that the test met
     the queued write."""
 
-    def __init__(self, env, checker, what, hold=0):
+    def __init__(self, env, checker, what, hold=None):
         self.env = env
         self.checker = checker
         self.what = what
@@ -50,9 +51,12 @@ class QueueReads:
         self.total += 1
         if admitted is None:
             env.fail(f"{what}: admission of the read of {line:#x} not seen")
-        if txn.end_cycle - PIN_DELAY - admitted > self.hold + SERVICE:
+        _, region = env.model.region_for(line)
+        terms = line_terms(cluster, region, env.model.regions, 0, write_data=False)
+        hold = self.hold(terms) if self.hold else 0
+        if txn.end_cycle - PIN_DELAY - admitted > hold + terms.service:
             env.fail(f"{what}: read of {line:#x} took {txn.end_cycle - PIN_DELAY - admitted} cycles from "
-                     f"admission, over {self.hold} for the line's predecessor and S = {SERVICE}")
+                     f"admission, over {hold} for the line's predecessor and S = {terms.service}")
         if not writes.writes():
             env.log.info(f"{what}: {line:#x} was not written, its fill found the way pinned")
             return
@@ -62,7 +66,7 @@ class QueueReads:
         went = env.dram.reads_by_line.get(line, 0) - self.dram_reads[line]
         env.log.info(f"{what}: read of {line:#x} sent {txn.issue_cycle}, admitted {admitted}, ended "
                      f"{txn.end_cycle}, {went} DRAM reads, DRAM write {writes.writes()[0][0]}, B {response}")
-        if went and admitted + self.hold + LOOKUP_SLACK < response:
+        if went and admitted + hold + LOOKUP_SLACK < response:
             env.fail(f"{what}: read of {line:#x} admitted in cycle {admitted} went to DRAM, while its "
                      f"write was queued until cycle {response}")
         if txn.end_cycle < response:
@@ -138,7 +142,7 @@ async def test_mem_read_back_invalidation(dut):
     cluster 2 reads that line as soon as the back-invalidation snoop shows
     which one it is."""
     env, checker = await setup(dut, 302)
-    reads = QueueReads(env, checker, "back-invalidated dirty line", hold=BACK_INVALIDATION)
+    reads = QueueReads(env, checker, "back-invalidated dirty line", hold=lambda terms: terms.back_invalidation)
     tasks = flood(env, (2, 3), 3020, env.cycle + 4 * 3000)
     for trial in range(4):
         lines = [no_fill_line(16 * trial + FILTER_SETS * index) for index in range(9)]
@@ -213,7 +217,7 @@ async def test_mem_read_persist_copy(dut):
     storage. The snoop data goes to the write queue (the region fills no
     way), and cluster 2 reads the line once the clean has been admitted."""
     env, checker = await setup(dut, 304)
-    reads = QueueReads(env, checker, "clean to physical storage copy", hold=HOLD)
+    reads = QueueReads(env, checker, "clean to physical storage copy", hold=lambda terms: terms.hold)
     tasks = flood(env, (2, 3), 3040, env.cycle + TRIALS * 900)
     for trial in range(TRIALS):
         line = no_fill_line(900 + trial)

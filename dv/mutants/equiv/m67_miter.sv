@@ -1,5 +1,5 @@
 // Unchanged and mutated memory port reads side by side on the same inputs
-module m49_miter
+module m67_miter
   import slh_pkg::*;
 #(
     localparam int unsigned WriteDepth  = 2,
