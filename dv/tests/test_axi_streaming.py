@@ -16,9 +16,11 @@ STREAM_LIMIT = 0x0060_FFFF
 
 def stream_regions():
     """The standard map and one region that only the streaming port reaches,
-    so that its pieces have the smallest bound the port can have."""
+    so that its pieces have the smallest bound the port can have. The region
+    is best-effort, because time-critical pieces of a port run one at a time
+    in its reserved entry, and the long read must use every entry."""
     own = RegionSetting(5, STREAM_BASE, STREAM_LIMIT, 1 << (FIRST_IO_REQUESTER + PORT), shareable=False,
-                        time_critical=True)
+                        time_critical=False)
     return standard_regions() + [own]
 
 

@@ -747,9 +747,9 @@ SERIAL_SHORTS = 8
 async def long_read_with_short_bursts(env, driver, long_lines, short_lines, unmapped_line, seed, snoop=False):
     """A 256-beat read on ID 1 and, while it streams, short reads and writes
     on IDs 2 to 7. First one short burst at a time, then waves of four
-    with IDs repeated inside a wave, where a DECERR burst ahead of an OKAY
-    one on the same ID shows a response out of ID order. Returns the long
-    read and the short bursts."""
+    with IDs repeated inside a wave, where a DECERR burst behind an OKAY
+    one on the same ID is answered first in the home and must still keep
+    ID order at the port. Returns the long read and the short bursts."""
     rng = random.Random(seed)
     long_burst = Burst(address_of(long_lines[0]), 256, 4, INCR)
     if long_burst.lines() != list(long_lines):
@@ -776,7 +776,7 @@ async def long_read_with_short_bursts(env, driver, long_lines, short_lines, unma
         batch = []
         for index in range(4):
             ident = 2 + (wave + index // 2) % 6
-            start, beats = next_short(ident, bool(wave % 2), unmapped=index % 2 == 0 and wave > 0)
+            start, beats = next_short(ident, bool(wave % 2), unmapped=index % 2 == 1 and wave > 0)
             batch.append((await start, beats))
         for record, _ in batch:
             await record.done.wait()
