@@ -619,8 +619,8 @@ to 262 cycles. The rest is the contention of 12 urgent entries at every
 shared resource.
 
 The cuts below could close part of the gap. Each estimate is for the first
-case from the hold paths, alone and then on top of the rows above it. None
-of them is built.
+case from the hold paths, alone and then on top of the rows above it. Only
+the third is built.
 
 .. list-table::
    :header-rows: 1
@@ -642,7 +642,9 @@ of them is built.
    * - Time-critical transactions in reserved entries only, never the pool
      - 84
      - 737
-     - ``uE`` falls to 9 and ``uR`` to 17.
+     - ``uE`` falls to 9 and ``uR`` to 17. Built (`Time-critical
+       entries`_), but the term checks and the bound tables still count the
+       pool entries as urgent, which only overstates the waits.
    * - Round-issue port of its own for back-invalidations
      - 13
      - 726
@@ -910,13 +912,14 @@ the terms above.
 Measured results
 ----------------
 
-Every figure below was measured by ``make test`` with the seed of the test's
-list line, at the pins as described above. Random traffic seldom lines up
-the worst case, so these maxima show that the bounds hold in the runs and
-catch large regressions. They do not replace the derivation. The maxima
-and the bounds in this table were taken before the urgent class and the
-waits were counted, with the earlier terms (``S`` = 51, ``H`` = 63,
-``Hm`` = 40, ``B`` = 37), and have not been measured again since.
+Every figure below was measured by ``make test`` on the joined design with
+the seed of the test's list line. A maximum is the largest ``MAX_LATENCY``
+of the requesters of the row over the test and its seeds, which the tests
+also hold to the window the pins allow. Random traffic seldom lines up the
+worst case, so these maxima show that the bounds hold in the runs and catch
+large regressions. They do not replace the derivation. The bound of a row
+depends on the test's region table, because the urgent contenders are
+counted from it.
 
 .. list-table::
    :header-rows: 1
@@ -928,52 +931,53 @@ waits were counted, with the earlier terms (``S`` = 51, ``H`` = 63,
      - Bound (cycles)
    * - ``test_latency_worst_case``
      - cluster 0, the directed worst case
-     - 266
-     - 383
+     - 248
+     - 1968
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
-     - 321
-     - 446
+     - 319
+     - 2375
    * - ``test_latency_random`` and its two seeds
-     - clusters 0 to 3
-     - 100
-     - 383
-   * - ``test_latency_random`` and its two seeds
-     - AXI ports 0 to 2, port 3
-     - 118, 178
-     - 635, 699
+     - clusters, AXI ports, engine
+     - 94, 156, 236
+     - 1982, 9510 to 9574, 2403
+   * - ``test_latency_io`` and its two seeds
+     - clusters, AXI ports, engine
+     - 108, 133, 132
+     - 3811, 3807 to 3871, 4232
    * - ``test_mixed_random`` and its two seeds
-     - clusters 0 to 3
-     - 149
-     - 739
+     - clusters, AXI ports, engine
+     - 138, 166, 256
+     - 3811, 9523 to 9587, 4232
+   * - ``test_latency_urgent_io`` and its two seeds
+     - clusters, AXI ports, engine
+     - 108, 158, 276
+     - 3631, 3627 to 3691, 4052
+   * - ``test_latency_best_effort`` and its two seeds
+     - clusters, best-effort AXI ports, engine
+     - 163, 162, 288
+     - 1982, 4359 to 4423, 2403
+   * - ``test_latency_stress`` and its three seeds
+     - clusters, AXI ports
+     - 155, 163
+     - 1982, 4025 to 4089
+   * - ``test_mem_random`` and its two seeds
+     - clusters, AXI ports
+     - 152, 167
+     - 3811, 4025 to 4089
    * - ``test_dr11_table_swap``
      - clusters across the swap
-     - 99
-     - 439 for cluster 0, 383 for the others
-   * - ``test_pool_random`` and its first seed
-     - pool AXI ports 0 to 6
-     - 122
-     - 662
-   * - ``test_pool_random`` and its first seed
-     - pool AXI port 7
-     - 161
-     - 726
+     - 100
+     - 2038 for cluster 0, 1982 for the others
+   * - ``test_pool_random`` and its two seeds
+     - pool AXI ports 0 to 6, port 7
+     - 113, 161
+     - 8457, 8521
    * - ``test_maint_latency``
      - maintenance engine, one-line commands other than clean to physical
        storage, from the start write to the done interrupt
-     - 285
-     - 587
+     - 274
+     - 2403
 
-The pool bounds follow the same formula with no back-invalidation term,
-seven other ports that can reach a line (``P`` = 7), and a slot wait of 63
-cycles, or 127 for port 7, whose fourth slot goes to maintenance in the pool
-reset table. The second seed of ``test_pool_random`` is a listed known
-issue, because its ``TermS`` check fails.
-
-With the earlier terms the term checks gave these largest terms. In
-``test_latency_worst_case`` (snoops answered in the contract's last cycle,
-DRAM reads at exactly 40 cycles, CompAck at exactly 8) a ReadUnique reached
-``S`` = 49 and ``H`` = 61, against 51 and 63. In
-``test_pool_random_seed2``, where the AXI ports saturate, an AXI read of
-the pool build reached ``S`` = 53, over the earlier figure of 51, because
-it waited for shared resources after release.
+The largest measured latency is about a seventh of its bound. The term
+checks pass in every test, so no single term went over its figure either.
