@@ -99,18 +99,21 @@ module slh_monitor
   assign byte_mask = {{8{reg_i.strb[1]}}, {8{reg_i.strb[0]}}};
 
   // Register state
-  latency_t     [NumRequesters-1:0] max_latency_q;
-  latency_t     [NumRequesters-1:0] bound_q;
-  over_count_t  [NumRequesters-1:0] over_count_q;
-  event_count_t [    NumEvents-1:0] event_count_q;
+  latency_t        [NumRequesters-1:0] max_latency_q;
+  latency_t        [NumRequesters-1:0] bound_q;
+  over_count_t     [NumRequesters-1:0] over_count_q;
+  event_count_t    [    NumEvents-1:0] event_count_q;
 
   // Completion stage
-  logic         [   NumEntries-1:0] done_q;
-  logic         [   NumEntries-1:0] over_q;
-  requester_t   [   NumEntries-1:0] done_requester_q;
-  latency_t     [   NumEntries-1:0] latency_q;
-  latency_t     [   NumEntries-1:0] latency;
-  latency_t     [   NumEntries-1:0] entry_bound;
+  logic            [   NumEntries-1:0] done_q;
+  logic            [   NumEntries-1:0] over_q;
+  latency_t        [   NumEntries-1:0] latency_q;
+  latency_t        [   NumEntries-1:0] latency;
+  latency_t        [   NumEntries-1:0] entry_bound;
+
+  // The requester of each completion is kept decoded, so the fold's maximum
+  // tree starts from a flop rather than a compare.
+  requester_mask_t [   NumEntries-1:0] done_for_q;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
@@ -123,10 +126,14 @@ module slh_monitor
     if (!rst_ni) begin
       done_q <= '0;
       over_q <= '0;
+      done_for_q <= '0;
     end else begin
       done_q <= txn_done_i;
       for (int e = 0; e < NumEntries; e++) begin
         over_q[e] <= txn_done_i[e] && (entry_bound[e] != '0) && (latency[e] > entry_bound[e]);
+        for (int r = 0; r < NumRequesters; r++) begin
+          done_for_q[e][r] <= txn_done_i[e] && (txn_requester_i[e] == requester_t'(r));
+        end
       end
     end
   end
@@ -134,7 +141,6 @@ module slh_monitor
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < NumEntries; e++) begin
       if (txn_done_i[e]) begin
-        done_requester_q[e] <= txn_requester_i[e];
         latency_q[e] <= latency[e];
       end
     end
@@ -148,9 +154,10 @@ module slh_monitor
   always_comb begin
     for (int r = 0; r < NumRequesters; r++) begin
       latency_t level[NumEntries];
+      logic [NumEntries-1:0] hit;
       for (int e = 0; e < NumEntries; e++) begin
-        level[e] = (candidate_entries(requester_t'(r)) [e] && done_q[e] &&
-                    (done_requester_q[e] == requester_t'(r))) ? latency_q[e] : '0;
+        hit[e]   = candidate_entries(requester_t'(r)) [e] && done_for_q[e][r];
+        level[e] = hit[e] ? latency_q[e] : '0;
       end
       for (int width = NumEntries / 2; width >= 1; width /= 2) begin
         for (int e = 0; e < width; e++) begin
@@ -161,9 +168,7 @@ module slh_monitor
       fold_over[r] = '0;
       fold_any[r]  = 1'b0;
       for (int e = 0; e < NumEntries; e++) begin
-        if (candidate_entries(
-                requester_t'(r)
-            ) [e] && done_q[e] && (done_requester_q[e] == requester_t'(r))) begin
+        if (hit[e]) begin
           fold_any[r]  = 1'b1;
           fold_over[r] = fold_over[r] + entry_count_t'(over_q[e]);
         end
