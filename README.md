@@ -43,31 +43,47 @@ units.
 - Every cluster request class: ReadShared, ReadUnique, CleanUnique (with the
   lost-copy case), MakeUnique, WriteBackFull, WriteCleanFull, Evict and the
   clean operations, including clean to physical storage, which answers after
-  the DRAM write response.
+  every older DRAM write has its response.
 - Four AXI4 IO ports that take every AXI4 burst (INCR of 1 to 256 beats,
   WRAP of 2 to 16, FIXED, sizes of 1 to 16 bytes, any start address). A
   burst is split into line pieces, one tracker transaction each, with write
   beats merged by their strobes. 16 outstanding bursts per port, per-ID
   order, one B per write burst and each R beat with its own piece's
-  response. A burst that breaks the AXI4 rules gets SLVERR and changes
-  nothing.
+  response. Every outstanding read burst is split side by side and pieces
+  are offered in the order they became ready, so a long burst streams while
+  bursts of other IDs keep moving. A burst that breaks the AXI4 rules gets
+  SLVERR and changes nothing.
 - The maintenance engine (requester 8): clean to PoC, clean to physical
   storage, clean and invalidate, and invalidate over a line range, and SLC
   clean or clean and invalidate by region or by partition through an SLC tag
   walk in free lookup cycles, with abort, refused starts, counters, an error
-  log and a completion interrupt.
+  log and a completion interrupt. With no slot of its own it runs in
+  reclaimed slots only.
 - TDMA admission with active and shadow tables, swaps at frame boundaries
   and round-robin reclamation of idle slots, and the region table with host
-  masks, shareable and private regions, classes and SLC way masks.
+  masks, shareable and private regions, classes and SLC way masks. The
+  region of every requester's head is looked up before eligibility, a
+  time-critical request is admitted only into a reserved tracker entry of
+  its own requester, `TC_ENTRIES` limits each cluster to 1 or 2
+  time-critical transactions at once, and `REGION_BUSY` tells software when
+  a region may be rewritten.
 - The 16-entry tracker with same-line chains, the shared lookup pipeline,
-  back-invalidation (the victim line's SLC way stays pinned for it), the
-  snoop engine with contract timers and quarantine, the SLC with way pinning
-  and locked ways, and the memory port.
+  back-invalidation, the snoop engine with contract timers and quarantine,
+  and the SLC with way pinning and locked ways. Every shared resource after
+  admission grants time-critical work, back-invalidations and SLC victim
+  reads first, and best-effort work gets a turn after 8 urgent grants.
+- The memory port: a write queue of 32 whole lines on one write ID, partial
+  IO writes merged into their line inside the tracker entry, reads of a
+  queued or victim line answered whole from the queue on a path of their
+  own (no read ever waits for a DRAM write), persist tokens for clean to
+  physical storage with the error of an older failed write, and
+  time-critical reads first at the DRAM read address.
 - Per-requester latency monitors (`MAX_LATENCY`, `BOUND`, `OVER_COUNT`,
   bound-violation interrupt), event counters (filter hits, snoops sent,
   back-invalidations, reclaimed and idle slots) and logs of snoop timeouts,
-  CompAck timeouts and DRAM errors. Every latency term (A, S, H, Hm, B) is
-  asserted per tracker entry in every test.
+  CompAck timeouts and DRAM errors. Every latency term (S, H, Hm, B, and
+  S + Wp for a clean to physical storage) is asserted per tracker entry in
+  every test with the figure of the entry's class, waits included.
 - The APB register block and the pool build.
 
 ## Running the checks
@@ -103,81 +119,91 @@ with the plain `make mutants`.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Cluster latency, directed worst case under the reset table | at most 384 cycles (derived bound 383) | 266 cycles | `make test` (`test_latency_worst_case`) |
-| Cluster latency, random traffic with every AXI port saturated, three seeds | within the bound of 383 | at most 100 cycles | `make test` (`test_latency_random` and its seeds) |
-| AXI port 0, directed worst case | within its bound of 446 | 321 cycles | `make test` (`test_latency_worst_case_axi`) |
-| Maintenance engine, one-line commands | within its bound of 587 | 285 cycles | `make test` (`test_maint_latency`) |
-| Idle slots carrying best-effort work, hn build | at least 90% | 319 of 320 | `make test` (`test_reclamation`) |
-| Idle slots carrying best-effort work, pool build | at least 90% | at least 95.5% | `make test` (`test_pool_reclamation`) |
-| Memory write queue under one read and two writes per slot | never full (16 lines) | at most 11 lines | `make test` (`memory_throughput`) |
-| Regression | all pass | 108 of 108 pass, and the 8 listed known issues fail | `make test` |
-| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | 99.3% of lines, 98.8% of branches, every unit at least 92.6%, 54 of 54 cover points | `make coverage` |
-| Protocol models | no error, each within five minutes | the message model 4.09 million states in 45 s, the pipeline model 0.88 million in 16 s, on 8 cores | `make model` |
+| Cluster latency bound under the reset table, derived | at most 384 cycles | 1982 cycles (1968 for a read), target missed | `doc/latency.rst`, checked term by term in `make test` |
+| Cluster latency, directed worst case under the reset table | within the derived bound | 248 cycles | `make test` (`test_latency_worst_case`) |
+| Every requester in the random latency tests, AXI ports at 16 outstanding, three seeds each | within its own bound | clusters at most 163 cycles (bounds 1982 to 3811), AXI ports at most 167 (bounds 3627 to 9587), engine at most 288 (bounds 2403 to 4232), pool ports at most 161 (bounds 8457 and 8521) | `make test` (`test_latency_random`, `_io`, `_urgent_io`, `_best_effort`, `_stress`, `test_mixed_random`, `test_mem_random`, `test_pool_random` and their seeds) |
+| AXI port 0, directed worst case | within its bound of 2375 | 319 cycles | `make test` (`test_latency_worst_case_axi`) |
+| Maintenance engine, one-line commands | within its bound of 2403 | 274 cycles | `make test` (`test_maint_latency`) |
+| AXI bursts of 1 to 64 pieces beside up to 3 others | within the per-burst bound T(N) | every burst within it | `make test` (`test_axi_burst_bound`, `test_axi_pool_burst_bound`) |
+| Idle slots carrying best-effort work, hn build | at least 90% | 317 of 318 | `make test` (`test_reclamation`) |
+| Idle slots carrying best-effort work, pool build | at least 90% | at least 95.3% | `make test` (`test_pool_reclamation`) |
+| Memory write queue under one read and two writes per slot | never full | at most 11 lines, in the memory unit testbench's queue of 16 (the design's queue holds 32) | `make test` (`memory_throughput`) |
+| Regression | all pass | 152 of 152 pass, no listed known issue | `make test` |
+| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | 99.5% of lines, 99.0% of branches, every unit at least 92.9%, 60 of 62 cover points (`best_effort_turn` and `same_id_waits` missed) | `make coverage` |
+| Protocol models | no error, each within five minutes | the message model 4.09 million states in 50 s, the pipeline model 0.88 million in 20 s, on 8 cores while synthesis ran | `make model` |
 | Formal proofs | all proved | 9 tasks pass: 5 unbounded proofs and 4 cover tasks | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 44 rows: 39 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Synthesis of hn at full size, 64 MHz | no negative setup slack at the slow and fast corners | 698,921 cells and 30 macros (15.8 mm²), setup slack +0.705 ns slow, +4.388 ns fast | `make synth` |
-| Synthesis of pool at full size, 64 MHz | no negative setup slack at the slow and fast corners | 618,758 cells and 21 macros (14.5 mm²), setup slack +0.230 ns slow, +4.027 ns fast | `make synth` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 66 rows: 60 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| Synthesis of hn at full size, 64 MHz | no negative setup slack at the slow and fast corners | 789,161 cells and 30 macros (17.1 mm²), setup slack +0.542 ns slow, +4.248 ns fast | `make synth` |
+| Synthesis of pool at full size, 64 MHz | no negative setup slack at the slow and fast corners | 728,572 cells and 21 macros (16.1 mm²), setup slack +0.169 ns slow, +4.166 ns fast | `make synth` |
 
-The latency figures are maxima of runs. The bounds come from the derivation
-in `doc/latency.rst`, which is not yet sound for the worst case (see the
-first known issue). The eqy proof rows m27 and m42 were last run when they
-were added, not on this commit.
+The latency figures are maxima of runs, about a seventh of their bounds or
+less. The bounds come from the derivation in `doc/latency.rst`, which counts
+every wait after admission with its contenders. The eqy proof rows m27 and
+m42 are not run by CI. m27 was proved again on the split memory port, m42
+when it was added.
 
 ## Known issues
 
-- The latency bound is not proven for the worst case, so the 384-cycle
-  target is not shown to hold. The derived cluster bound under the reset
-  table is 383, but the waits for shared resources after release (port
-  buffer read, lookup arbitration, snoop round issue, SLC bank, DRAM read
-  return path and the requester's own response channel) are derived in
-  `doc/latency.rst` and are not inside its figures. With the AXI ports
-  saturated the per-entry term checks fail (`test_latency_io` and its two
-  seeds, where a cluster read reaches S = 59 against 51, and
-  `test_pool_random_seed2`, S = 53). These tests are listed as known
-  issues. A sweep of 270 further seeds of the random tests, run before the
-  last fixes of the joined design, found the same
-  `TermS` failure in 7 of 26 seeds of `test_pool_random`, and one `TermB`
-  failure, where a back-invalidation ahead of a transaction took longer than
-  B = 37 under late snoops, the slowest DRAM and saturated AXI ports
-  (`test_latency_stress_seed20`, listed as a known issue).
-  The review of the changed plan (RV2-1 to RV2-12 in
-  `doc/design_review.rst`) estimates about 465 cycles once these waits are
-  terms, so the target needs structural changes that are not made.
-- A read that meets the no-strobe write of a clean to physical storage, or
-  a queued partial write, waits for it in the memory port, up to Wp = 104
-  cycles beyond S (LT-3, `test_latency_clean_physical` and
-  `test_pool_random_seed4`, listed as known issues). A clean to physical
-  storage also waits for every write queued ahead of it, which no bound
-  covers (RV2-4).
-- The maintenance hold term Hm = 40 does not count the copy of an engine
-  clean to physical storage into the write queue, which needs at least 3
-  more cycles (RV2-1). Only one-line commands other than clean to physical
-  storage are measured against the engine's bound, and the SLC clean hold
-  time is not measured on its own.
-- A read behind a long read on the same AXI port waits until every piece of
-  the long read is admitted, whatever its ID, because read pieces are
-  admitted in AR order. In the pool build a port has four read buffers for
-  up to eight tracker entries. The per-burst bound T(N) is derived but not
-  measured, and the random burst tests check read data as any version since
-  the read started, not exactly.
+- The latency target is missed. The requirement for a cluster under the
+  reset table is at most 384 cycles, and the bound derived in
+  `doc/latency.rst` is 1982 cycles (1968 for a read). The bound is now
+  sound as derived: every wait after admission is a term with a count of
+  its contenders, and the term checks pass in every test. It is dominated
+  by the room in the memory write queue and the victim buffer, which can
+  sit on the hold path of every predecessor (up to 262 cycles each), and by
+  the contention of the urgent entries at every shared resource. The
+  latency document (Missed target) lists the structural changes that could
+  close the gap with an estimate each. Even all of them leave about 610
+  cycles, so meeting 384 needs fewer urgent contenders or fewer shared
+  resources on the path of a read. The directed worst case reaches 248
+  cycles, because it lines up at most two releases in one cycle, so the
+  lookup, round-issue and room waits stay far from their figures.
+- The bounds are loose, and measured maxima are about a seventh of them or
+  less. With retire allowances of 1423 cycles for a cluster and 1059 for an
+  AXI port, the pin-side start of a busy requester's transaction is often
+  unknown, so the random tests check those through `MAX_LATENCY` and the
+  per-entry term checks rather than at the pins. The term checks and the
+  bound tables still count the pool entries as urgent contenders, although
+  time-critical work no longer enters them. That overstates the waits.
+- Two cover points are not hit by the top-level tests, so the coverage
+  target's cover point part is missed. No top-level test reaches the
+  best-effort turn of the tracker's arbiters (`best_effort_turn`), only its
+  unit testbench, and no AXI test has a burst whose pieces are done while
+  an older burst of its ID is still open (`same_id_waits`).
+  `test_victim_buffer_full` fills the victim buffer only with DRAM write
+  responses later than the contract allows, so it checks data and progress
+  and not latency.
+- The write queue of 32 lines is sized by an estimate of the slot budget's
+  backlog, not derived, and a larger burst of writes stalls the victim
+  path. A DRAM read that has lost its line to a newer write has its data
+  dropped. That argument is reasoned, not proved. Reads that wait for a
+  victim or for the queue's return path are reached only by the memory
+  unit testbench.
+- Time-critical AXI pieces and time-critical maintenance line operations
+  run one at a time, in the requester's single reserved entry. A pool port
+  carries at most four reads at once in its eight tracker entries, and no
+  test shows a port holding all eight.
 - The SLC walk of the maintenance engine reads at most one tag set every
   three cycles, so a walk of the full-size SLC takes at least 768 cycles.
-  A command that finds neither its own slot nor an idle slot is not tested,
-  and no counter is tested at saturation. `test_maint_traffic_seed22`
-  fails its own floor of 8 finished commands (7 finish), and is listed as a
-  known issue until the floor is derived from the command length.
+  No counter is tested at saturation. `OVER_COUNT` needs at least 524,280
+  cycles of one requester's traffic and the 32-bit counters at least 4.9
+  billion.
 - A write-back crossing answered in time can still time out when the
   cluster's own snoop data is on its data channel or the port is replaying
   another crossing. The requester then gets an error, and no data is lost.
 - hn is about 700,000 cells, nearly all of them registers in the ports, the
   tracker entries' line buffers and the memory port, and it stays near that
-  size at the layout sizes. The worst setup path (the latency monitor's
-  maximum tree) has +0.230 ns in the pool build before placement, and hold
-  slack before placement is negative at the SRAM data inputs, which is left
-  to the layout's hold repair.
+  size at the layout sizes. The 32-line write queue, the queue return path,
+  the arbiters and the region lookups before eligibility added about 90,000
+  cells to hn and 110,000 to pool. The worst setup path of both builds runs
+  through the latency monitor's maximum tree, with +0.169 ns in the pool
+  build before placement, and hold slack before placement is negative at
+  the SRAM data inputs, which is left to the layout's hold repair.
 - `make pnr`, the netlist simulation from X and the equivalence check of
   the routed netlist do not exist yet.
-- The lookup pipeline's unit test model was written by the pipeline's own
-  designer, so it is not independent. The top-level tests are.
+- The lookup pipeline's unit test model and the tests `test_tc_admission`,
+  `test_schedule_status` and `test_best_effort_pool` were written by the
+  designers of those units, so they are not independent. The top-level
+  `test_adm_*` tests check the admission rules independently.
 - The two tops repeat their port and monitor wiring, and the two latency
   worst-case tests share set-up code that could be one helper.
