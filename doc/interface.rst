@@ -1326,6 +1326,14 @@ Such a burst is not split and nothing of it is admitted. A read returns
 beats, drops them and gets one SLVERR B. The burst still counts as
 outstanding and keeps AXI order within its ID.
 
+For example, take a 256-beat INCR write of ID 5 and, behind it on ID 5, an
+INCR that crosses 4 KiB. The port takes the refused burst's beats right
+after the last beat of the long write, while the long write still has
+pieces in the tracker, and holds its SLVERR until the long write's B has
+been sent. In the same way a refused read sends its beats only after the
+last R beat of an older read of its ID, and reads of other IDs can
+complete before both.
+
 An error write piece changes nothing in memory. A partial piece whose
 DRAM read fails is such a piece: its line keeps its old contents in the
 SLC and in DRAM, and it answers SLVERR.

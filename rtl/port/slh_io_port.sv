@@ -579,18 +579,25 @@ module slh_io_port
 `ifdef SLH_ASSERTS_ON
   logic wait_on_free;
   logic done_waiting;
+  logic refused_read_waiting;
   logic pending_overflow;
 
+  // Only writes pass through SlotDone. A read goes from SlotBusy to
+  // SlotRetiring with its last beat, so a refused read waits in SlotBusy.
   always_comb begin
-    wait_on_free     = 1'b0;
-    done_waiting     = 1'b0;
-    pending_overflow = 1'b0;
+    wait_on_free         = 1'b0;
+    done_waiting         = 1'b0;
+    refused_read_waiting = 1'b0;
+    pending_overflow     = 1'b0;
     for (int s = 0; s < IoSlots; s++) begin
       if ((wait_q[s] & free_mask) != '0) begin
         wait_on_free = 1'b1;
       end
       if ((state_q[s] == SlotDone) && (wait_q[s] != '0)) begin
         done_waiting = 1'b1;
+      end
+      if ((state_q[s] == SlotBusy) && !slot_q[s].write && slot_q[s].fault && (wait_q[s] != '0)) begin
+        refused_read_waiting = 1'b1;
       end
       if (32'(slot_q[s].pending) > Pieces) begin
         pending_overflow = 1'b1;
@@ -630,6 +637,7 @@ module slh_io_port
   `SLH_ASSERT_KNOWN(b_ready_known, b_ready_i)
   `SLH_COVER(all_slots_busy, free_mask == '0)
   `SLH_COVER(same_id_waits, done_waiting)
+  `SLH_COVER(refused_read_waits, refused_read_waiting)
   `SLH_COVER(refused_read, ar_take && ar_fault)
   `SLH_COVER(refused_write, aw_take && aw_fault)
   `SLH_COVER(pieces_of_one_write_in_flight, write_done && (slot_q[write_done_slot].pending > 1))
