@@ -72,16 +72,17 @@ async def test_axi_pool_eight_entries(dut):
     entries. A best-effort piece takes its own entry if it is free and
     otherwise the lowest free pool entry, at most one piece is admitted per
     8-cycle slot, and an entry stays busy at least until the DRAM read it
-    issued has returned. With DRAM reads of 40 cycles, pieces that read
-    DRAM as soon as they are admitted keep at most six entries busy. Here
-    ports 1 to 3 first read lines 0 to 2 in their own entries, and port 0
-    then writes half of each of lines 0 to 23 with one-beat bursts. Its
-    first three pieces wait in same-line chains behind the blockers and
-    read DRAM only after them, so they are still busy when the next five
-    are admitted. The DRAM pins then show reads of all eight entries of
-    port 0 outstanding in one cycle, and a piece in entry 15, which the
-    allocation order gives only while the other seven are busy. The data
-    is checked against the model."""
+    issued has returned. A piece that reads DRAM as soon as it is admitted
+    is busy for about 50 cycles with DRAM reads of 40, less than the 56
+    cycles that seven more admissions take. Here ports 1 to 3 first read
+    lines 0 to 2 in their own entries, and port 0 then writes half of each
+    of lines 0 to 23 with one-beat bursts. Its first three pieces wait in
+    same-line chains behind the blockers and read DRAM only after them, so
+    they are still busy when the next five are admitted. The DRAM pins
+    then show reads of all eight entries of port 0 outstanding in one
+    cycle, and a piece in entry 15, which the allocation order gives only
+    while the other seven are busy. The data is checked against the
+    model."""
     env = PoolEnv(dut, seed=285, watchdog=200_000, slc_kib=SLC_KIB)
     await env.init(pool_regions() + [REGION])
     drivers = attach(env)
