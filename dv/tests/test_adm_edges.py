@@ -1,0 +1,122 @@
+"""TC_ENTRIES writes in the last cycles before the slot start they should reach."""
+
+import cocotb
+
+from lib.admission import TC_ENTRIES
+from lib.registers import STATUS
+from lib.steps import start
+from model.encodings import SLOT_CYCLES, Req, State, line_of, reset_slot_owner
+from test_adm_entries import TC_BASE, admission_regions
+from test_counters_update import access, find_slot_clock
+from test_latency_worst_case import at_cycle
+from test_monitors import ApbAccesses
+
+# TC_ENTRIES writes k cycles before a slot start, 0 being in the slot start itself
+LIMIT_LEADS = (3, 2, 1, 0)
+# Cluster 0's field at 1 and at 2, the others at 2
+ONE_FOR_CLUSTER_0 = 0xA9
+TWO_FOR_CLUSTER_0 = 0xAA
+
+
+async def host_delay(env, accesses):
+    """Cycles from a call of the APB host to the access phase of its write."""
+    await at_cycle(env, env.cycle + 2)
+    called = env.cycle
+    _, cycle = await access(env, accesses, env.regs.read(STATUS))
+    return cycle - called
+
+
+async def write_at(env, accesses, delay, address, value, target):
+    """An APB write whose access phase falls in cycle target, or None when
+    the host missed it."""
+    await at_cycle(env, target - delay)
+    _, cycle = await access(env, accesses, env.regs.write(address, value))
+    return cycle if cycle == target else None
+
+
+def owned_start(clock, after):
+    """The first slot start of cluster 0 at or after cycle after."""
+    cycle = clock.next_start(after)
+    while reset_slot_owner(clock.slot_of(cycle)) != 0:
+        cycle += SLOT_CYCLES
+    return cycle
+
+
+@cocotb.test()
+async def test_adm_limit_edge(dut):
+    """Cluster 0 holds a time-critical read A and has a second one, B,
+    waiting on its limit when its own slot starts in cycle S. A TC_ENTRIES
+    write in cycle w applies to admissions from w + 1, so raising the limit
+    from 1 to 2 with w = S - 1 admits B at S, and with w = S one slot later.
+    Lowering it from 2 to 1 with w = S - 1 keeps B out at S, and with w = S
+    lets B in at S. Where B was admitted is read from its DRAM ARVALID,
+    taking A's delay from admission to ARVALID, because A was admitted alone
+    in a known slot."""
+    env = await start(dut, regions=admission_regions(), seed=472, watchdog=60_000)
+    env.dram.slowest = True
+    regs = env.regs
+    accesses = ApbAccesses(env)
+    clock = await find_slot_clock(env, accesses)
+    delay = await host_delay(env, accesses)
+    agent = env.clusters[0]
+    reads = {}
+    accept = env.dram.accept_read
+
+    def accepted(cycle, ident, address):
+        reads.setdefault(line_of(address), env.dram.ar_since)
+        accept(cycle, ident, address)
+
+    env.dram.accept_read = accepted
+    wrong = []
+    line = line_of(TC_BASE) + 0x400
+    for raising in (True, False):
+        for lead in LIMIT_LEADS:
+            await env.quiesce()
+            await regs.write(TC_ENTRIES, ONE_FOR_CLUSTER_0 if raising else TWO_FOR_CLUSTER_0)
+            slot = owned_start(clock, env.cycle + 80)
+            first, second = line, line + 1
+            line += 2
+
+            # A alone in the reclaimed slot three slots before S. B is ready
+            # before the slot ahead of S when the limit goes up, and only for S
+            # when it goes down.
+            await at_cycle(env, slot - 3 * SLOT_CYCLES - 6)
+            held = agent.request(Req.READ_SHARED, first)
+            await at_cycle(env, slot - 18 if raising else slot - 6)
+            waiting = agent.request(Req.READ_SHARED, second)
+            written = await write_at(env, accesses, delay, TC_ENTRIES,
+                                     TWO_FOR_CLUSTER_0 if raising else ONE_FOR_CLUSTER_0, slot - lead)
+            if written is None:
+                env.fail(f"TC_ENTRIES write missed cycle {slot - lead}")
+            await held.finished.wait()
+            await waiting.finished.wait()
+            for txn in (held, waiting):
+                if txn.line not in reads:
+                    env.fail(f"no DRAM read of {txn.line:#x}")
+            if held.compack_cycle <= slot:
+                env.fail(f"A was no longer live at the slot start in cycle {slot}")
+            pipeline = reads[first] - (slot - 3 * SLOT_CYCLES)
+            if not 0 < pipeline < SLOT_CYCLES:
+                env.fail(f"A went to DRAM {pipeline} cycles after the slot it was meant for")
+            admitted = reads[second] - pipeline
+            applies = written + 1 <= slot
+            what = (f"limit {'raised' if raising else 'lowered'} by a write {lead} cycles before the slot start "
+                    f"in cycle {slot}")
+            if raising:
+                expected = slot if applies else slot + SLOT_CYCLES
+                if admitted != expected:
+                    wrong.append(f"{what}: B admitted in cycle {admitted}, expected {expected}")
+            elif applies and admitted <= slot:
+                wrong.append(f"{what}: B admitted in cycle {admitted}, beside A at limit 1")
+            elif not applies and admitted != slot:
+                wrong.append(f"{what}: B admitted in cycle {admitted}, expected {slot}")
+            for txn in (held, waiting):
+                if agent.state(txn.line) in (State.SC, State.UC):
+                    agent.silent_evict(txn.line)
+    await regs.write(TC_ENTRIES, TWO_FOR_CLUSTER_0)
+    accesses.running = False
+    for message in wrong:
+        env.log.error(message)
+    if wrong:
+        env.fail(f"{len(wrong)} TC_ENTRIES writes took effect in the wrong slot, first: {wrong[0]}")
+    env.finish()
