@@ -1,9 +1,9 @@
-"""TC_ENTRIES writes in the last cycles before the slot start they should reach."""
+"""TC_ENTRIES and region writes in the last cycles before the slot start they should reach."""
 
 import cocotb
 
 from lib.admission import TC_ENTRIES
-from lib.registers import STATUS
+from lib.registers import ALL_REQUESTERS, REGION, REGION_STRIDE, STATUS, RegionSetting
 from lib.steps import start
 from model.encodings import SLOT_CYCLES, Req, State, line_of, reset_slot_owner
 from test_adm_entries import TC_BASE, admission_regions
@@ -16,6 +16,10 @@ LIMIT_LEADS = (3, 2, 1, 0)
 # Cluster 0's field at 1 and at 2, the others at 2
 ONE_FOR_CLUSTER_0 = 0xA9
 TWO_FOR_CLUSTER_0 = 0xAA
+# Region writes k cycles before a slot start
+REGION_LEADS = (3, 2, 1, 0)
+FLIP_BASE = 0x00A0_0000
+FLIP_LIMIT = 0x00AF_FFFF
 
 
 async def host_delay(env, accesses):
@@ -119,4 +123,86 @@ async def test_adm_limit_edge(dut):
         env.log.error(message)
     if wrong:
         env.fail(f"{len(wrong)} TC_ENTRIES writes took effect in the wrong slot, first: {wrong[0]}")
+    env.finish()
+
+
+@cocotb.test()
+async def test_adm_region_edge(dut):
+    """A region write in cycle w applies to transactions admitted from
+    w + 2, and a waiting head follows the table. Cluster 0 holds a
+    time-critical read A at a limit of 1 and has a read B waiting in region
+    4 when its own slot starts in cycle S. Turning region 4 best-effort with
+    w = S - 2 admits B at S, with w = S - 1 one slot later. Turning it time
+    critical again with w = S - 2 keeps B out at S, and with w = S - 1 lets
+    B in at S. Slots are read from DRAM ARVALID as in the limit test."""
+    flip = RegionSetting(4, FLIP_BASE, FLIP_LIMIT, ALL_REQUESTERS, shareable=True, time_critical=True)
+    env = await start(dut, regions=admission_regions() + [flip], seed=473, watchdog=60_000)
+    env.dram.slowest = True
+    regs = env.regs
+    accesses = ApbAccesses(env)
+    clock = await find_slot_clock(env, accesses)
+    delay = await host_delay(env, accesses)
+    agent = env.clusters[0]
+    reads = {}
+    accept = env.dram.accept_read
+
+    def accepted(cycle, ident, address):
+        reads.setdefault(line_of(address), env.dram.ar_since)
+        accept(cycle, ident, address)
+
+    env.dram.accept_read = accepted
+    await regs.write(TC_ENTRIES, ONE_FOR_CLUSTER_0)
+    control = REGION + REGION_STRIDE * flip.index
+    critical = 1 | (1 << 1) | (1 << 2) | (0xFF << 8) | (ALL_REQUESTERS << 16)
+    relaxed = critical & ~(1 << 2)
+    wrong = []
+    held_line = line_of(TC_BASE) + 0x600
+    waiting_line = line_of(FLIP_BASE) + 0x10
+    for relaxing in (True, False):
+        for lead in REGION_LEADS:
+            await env.quiesce()
+            await regs.write(control, critical if relaxing else relaxed)
+            slot = owned_start(clock, env.cycle + 80)
+            first, second = held_line, waiting_line
+            held_line += 1
+            waiting_line += 1
+
+            await at_cycle(env, slot - 3 * SLOT_CYCLES - 6)
+            held = agent.request(Req.READ_SHARED, first)
+            await at_cycle(env, slot - 18 if relaxing else slot - 6)
+            waiting = agent.request(Req.READ_SHARED, second)
+            written = await write_at(env, accesses, delay, control, relaxed if relaxing else critical, slot - lead)
+            if written is None:
+                env.fail(f"REGION_CTRL write missed cycle {slot - lead}")
+            await held.finished.wait()
+            await waiting.finished.wait()
+            for txn in (held, waiting):
+                if txn.line not in reads:
+                    env.fail(f"no DRAM read of {txn.line:#x}")
+            if held.compack_cycle <= slot:
+                env.fail(f"A was no longer live at the slot start in cycle {slot}")
+            pipeline = reads[first] - (slot - 3 * SLOT_CYCLES)
+            if not 0 < pipeline < SLOT_CYCLES:
+                env.fail(f"A went to DRAM {pipeline} cycles after the slot it was meant for")
+            admitted = reads[second] - pipeline
+            applies = written + 2 <= slot
+            what = (f"region turned {'best-effort' if relaxing else 'time-critical'} by a write {lead} cycles "
+                    f"before the slot start in cycle {slot}")
+            if relaxing:
+                expected = slot if applies else slot + SLOT_CYCLES
+                if admitted != expected:
+                    wrong.append(f"{what}: B admitted in cycle {admitted}, expected {expected}")
+            elif applies and admitted <= slot:
+                wrong.append(f"{what}: B admitted in cycle {admitted}, beside A at limit 1")
+            elif not applies and admitted != slot:
+                wrong.append(f"{what}: B admitted in cycle {admitted}, expected {slot}")
+            for txn in (held, waiting):
+                if agent.state(txn.line) in (State.SC, State.UC):
+                    agent.silent_evict(txn.line)
+    await regs.write(TC_ENTRIES, TWO_FOR_CLUSTER_0)
+    accesses.running = False
+    for message in wrong:
+        env.log.error(message)
+    if wrong:
+        env.fail(f"{len(wrong)} region writes took effect in the wrong slot, first: {wrong[0]}")
     env.finish()
