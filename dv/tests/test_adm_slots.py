@@ -83,14 +83,22 @@ class Round:
         regions = list(range(NUM_REGIONS))
         rng.shuffle(regions)
         counts = {}
-        for cluster in range(NUM_CLUSTERS):
-            if rng.random() < 0.8:
-                counts[cluster] = rng.randint(1, 3)
-        for port in range(NUM_IO_PORTS):
-            if rng.random() < 0.6:
-                counts[FIRST_IO_REQUESTER + port] = rng.randint(1, 2)
-        if rng.random() < 0.4:
-            counts[MAINT_REQUESTER] = 1
+        if self.test.heavy:
+            # Few requesters, each deep, so that their reserved entries run
+            # out while slots are still free
+            for cluster in rng.sample(range(NUM_CLUSTERS), 2):
+                counts[cluster] = 5
+            for port in rng.sample(range(NUM_IO_PORTS), 2):
+                counts[FIRST_IO_REQUESTER + port] = 2
+        else:
+            for cluster in range(NUM_CLUSTERS):
+                if rng.random() < 0.8:
+                    counts[cluster] = rng.randint(1, 3)
+            for port in range(NUM_IO_PORTS):
+                if rng.random() < 0.6:
+                    counts[FIRST_IO_REQUESTER + port] = rng.randint(1, 2)
+            if rng.random() < 0.4:
+                counts[MAINT_REQUESTER] = 1
         for requester, count in counts.items():
             for _ in range(count):
                 if not regions:
@@ -112,7 +120,7 @@ class Round:
             if index:
                 before = own[index - 1]
                 await env.wait_until(lambda: before.seen_ar is not None, 4000, f"DRAM read of {before.what}")
-                await env.cycles(self.rng.randint(0, 30))
+                await env.cycles(self.rng.randint(0, 4 if self.test.heavy else 30))
             else:
                 await env.cycles(start)
             line = self.line(request)
@@ -178,8 +186,9 @@ class Round:
 
 
 class AdmissionTest:
-    def __init__(self, env, seed):
+    def __init__(self, env, seed, heavy):
         self.env = env
+        self.heavy = heavy
         self.rng = random.Random(seed + SEED_STRIDE * env.seed_offset)
         self.critical = [self.rng.random() < 0.5 for _ in range(NUM_REGIONS)]
         self.next_line = [0] * NUM_REGIONS
@@ -378,17 +387,17 @@ class AdmissionTest:
         self.stats["engine"] += sum(1 for request in current.requests if request.requester == MAINT_REQUESTER)
 
 
-async def run(dut, seed, rounds):
+async def run(dut, seed, rounds, heavy=False):
     env = await start(dut, regions=[], seed=seed, watchdog=400_000)
     env.track_model = False
     env.dram.slowest = True
-    test = AdmissionTest(env, seed)
+    test = AdmissionTest(env, seed, heavy)
     await test.setup()
     for number in range(rounds):
         await test.round(number)
     env.log.info(f"admission model: {test.stats}")
-    missed = [name for name in ("reclaimed", "idle_empty", "swaps", "limit_writes", "pool", "engine")
-              if not test.stats[name]]
+    wanted = ["reclaimed", "idle_empty", "swaps", "limit_writes", "pool"] + ([] if heavy else ["engine"])
+    missed = [name for name in wanted if not test.stats[name]]
     if missed:
         env.fail(f"the rounds never reached {missed}")
     env.finish()
