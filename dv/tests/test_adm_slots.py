@@ -368,7 +368,7 @@ class AdmissionTest:
         for earlier, later in zip(starts, starts[1:]):
             if later - earlier != SLOT_CYCLES:
                 env.fail(f"slot starts {earlier} to {later} not all covered by the counter reads")
-        model = AdmissionModel(current.requests, timeline)
+        model = AdmissionModel(current.requests, timeline, self.watch.busy_reads())
         problem = model.run(starts, outcomes)
         if problem:
             for request in current.requests:

@@ -167,9 +167,10 @@ class AdmissionModel:
     the round robin, which the specification leaves open, and from the
     windows of eligibility and retirement that the pins cannot close."""
 
-    def __init__(self, requests, timeline):
+    def __init__(self, requests, timeline, busy_reads=()):
         self.requests = requests
         self.timeline = timeline
+        self.busy_reads = busy_reads
         self.by_requester = {}
         for request in requests:
             self.by_requester.setdefault(request.requester, []).append(request)
@@ -310,6 +311,17 @@ class AdmissionModel:
             unfinished = left[0]
         return f"every run leaves {unfinished.what} unadmitted after the last slot start"
 
+    def busy_disagrees(self, request, cycle):
+        """REGION_BUSY of the request's region reads 0 up to its admission
+        in cycle and 1 from the cycle after it until its entry may retire."""
+        bit = 1 << request.region
+        for read, value in self.busy_reads:
+            if read <= cycle and value & bit:
+                return f"{request.what} admitted in cycle {cycle}, but REGION_BUSY was set in cycle {read}"
+            if cycle < read < request.retire[0] and not value & bit:
+                return f"{request.what} admitted in cycle {cycle}, but REGION_BUSY was clear in cycle {read}"
+        return None
+
     def index(self, request):
         return self.by_requester[request.requester].index(request)
 
@@ -321,6 +333,9 @@ class AdmissionModel:
                 return f"{request.what} into entry {entry} where DRAM ARID shows {request.seen_entry}"
             if request.seen_ar is not None and request.seen_ar <= cycle:
                 return f"{request.what} admitted in cycle {cycle}, not before its ARVALID in {request.seen_ar}"
+            reason = self.busy_disagrees(request, cycle)
+            if reason:
+                return reason
         for requester in self.by_requester:
             head = self.head(after, requester)
             if head is not None and head.seen_ar is not None and head.seen_ar <= cycle + SLOT_CYCLES:
