@@ -16,7 +16,7 @@ from model.encodings import (
     line_of, reset_slot_owner,
 )
 from model.maint_model import MaintOp
-from test_counters_update import access, find_slot_clock
+from test_counters_update import access, find_slot_clock, window
 from test_latency_worst_case import at_cycle
 from test_monitors import ApbAccesses, quiet
 from test_monitors_logs import late_compack
@@ -144,11 +144,20 @@ async def idle_slots_at_top(env, accesses, clock):
             break
     env.log.info(f"{reads} reads of IDLE_SLOTS across its top")
 
-    # A clear of the saturated count starts from zero
-    _, cleared = await access(env, accesses, regs.write(IDLE_SLOTS, 0))
-    value, cycle = await access(env, accesses, regs.read(IDLE_SLOTS))
-    expect_equal(env, f"IDLE_SLOTS read {cycle - cleared} cycles after clearing it at the top", value,
-                 len(clock.starts(cleared - 1, cycle - 2)))
+    # Clears of the saturated count in every slot phase start from zero. A
+    # clear one cycle after a slot start keeps that slot, as at any count.
+    for phase in range(SLOT_CYCLES):
+        for attempt in range(4 * SLOT_CYCLES):
+            await deposit(env, "EVENTS", EVENT_INDEX["IDLE_SLOTS"], TOP32)
+            await env.cycles(attempt % SLOT_CYCLES)
+            _, cleared = await access(env, accesses, regs.write(IDLE_SLOTS, 0))
+            if clock.phase(cleared) == phase:
+                break
+        else:
+            env.fail(f"no clear of IDLE_SLOTS landed in slot phase {phase}")
+        value, cycle = await access(env, accesses, regs.read(IDLE_SLOTS))
+        expect_equal(env, f"IDLE_SLOTS read {cycle - cleared} cycles after clearing it at the top in slot phase "
+                     f"{phase}", value, len(window(clock, cleared, cycle)))
 
 
 async def reclaimed_at_top(env, accesses, clock):
