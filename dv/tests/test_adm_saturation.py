@@ -217,41 +217,70 @@ async def snoops_at_top(env):
         await quiet(env)
 
 
-async def filter_hits_at_top(env):
+class Reader:
+    """Reads one register back to back while events go on, to catch a
+    read that sees a count half updated."""
+
+    def __init__(self, env, register):
+        self.env = env
+        self.register = register
+        self.values = []
+        self.running = True
+        self.task = cocotb.start_soon(self.loop())
+
+    async def loop(self):
+        while self.running:
+            self.values.append(await self.env.regs.read(self.register))
+
+    async def check(self, name, start_value, final):
+        self.running = False
+        await self.task
+        previous = start_value
+        for value in self.values:
+            if not previous <= value <= final:
+                self.env.fail(f"{name} read {value:#x} between {previous:#x} and {final:#x}, going from "
+                              f"{start_value:#x} to {final:#x}")
+            previous = value
+
+
+async def filter_hits_from(env, start_value, index):
     regs = env.regs
-    line = shared_line(2800)
+    line = shared_line(2800 + index)
     await cluster_step(env, 1, Req.READ_SHARED, line)
     await quiet(env)
-    start_value = TOP32 - 1
     await deposit_checked(env, "EVENTS", EVENT_INDEX["FILTER_HITS"], start_value, FILTER_HITS)
+    reader = Reader(env, FILTER_HITS)
     hits = 0
     for _ in range(3):
         hits += env.model.filter.entry(line) is not None
         await cluster_step(env, 2, Req.READ_SHARED, line)
         env.clusters[2].silent_evict(line)
-        await env.cycles(4)
-        expect_equal(env, f"FILTER_HITS after {hits} hits from {start_value:#x}", await regs.read(FILTER_HITS),
-                     min(TOP32, start_value + hits))
+    await env.cycles(4)
+    final = min(TOP32, start_value + hits)
+    await reader.check("FILTER_HITS", start_value, final)
+    expect_equal(env, f"FILTER_HITS after {hits} hits from {start_value:#x}", await regs.read(FILTER_HITS), final)
     if hits < 2:
-        env.fail(f"only {hits} filter hits, too few to pass the top")
+        env.fail(f"only {hits} filter hits, too few to pass {start_value:#x} + 1")
 
 
-async def back_invals_at_top(env):
+async def back_invals_from(env, start_value, index):
     """One filter set overfull, so that every new line back-invalidates one."""
     regs = env.regs
-    start_value = TOP32 - 1
     await deposit_checked(env, "EVENTS", EVENT_INDEX["BACK_INVALS"], start_value, BACK_INVALS)
+    reader = Reader(env, BACK_INVALS)
     since = env.cycle
-    for index in range(12):
-        line = shared_line(3000 + FILTER_SETS * index)
-        await cluster_step(env, index % NUM_CLUSTERS, Req.READ_SHARED, line)
-        env.clusters[index % NUM_CLUSTERS].silent_evict(line)
+    for step in range(12):
+        line = shared_line(3000 + 4 * index + FILTER_SETS * step)
+        await cluster_step(env, step % NUM_CLUSTERS, Req.READ_SHARED, line)
+        env.clusters[step % NUM_CLUSTERS].silent_evict(line)
     await quiet(env)
     rounds = {(snoop.snoop_id, snoop.line) for _, snoop in env.snoops_between(since) if snoop.snoop_id & 1}
     if len(rounds) < 2:
-        env.fail(f"only {len(rounds)} back-invalidations, too few to pass the top")
+        env.fail(f"only {len(rounds)} back-invalidations, too few to pass {start_value:#x} + 1")
+    final = min(TOP32, start_value + len(rounds))
+    await reader.check("BACK_INVALS", start_value, final)
     expect_equal(env, f"BACK_INVALS after {len(rounds)} back-invalidations from {start_value:#x}",
-                 await regs.read(BACK_INVALS), TOP32)
+                 await regs.read(BACK_INVALS), final)
 
 
 @cocotb.test()
@@ -264,9 +293,20 @@ async def test_adm_event_saturation(dut):
     await idle_slots_at_top(env, accesses, clock)
     await reclaimed_at_top(env, accesses, clock)
     await snoops_at_top(env)
-    await filter_hits_at_top(env)
-    await back_invals_at_top(env)
+    await filter_hits_from(env, TOP32 - 1, 0)
+    await back_invals_from(env, TOP32 - 1, 0)
     accesses.running = False
+    env.finish()
+
+
+@cocotb.test()
+async def test_adm_event_carries(dut):
+    """Reads while FILTER_HITS and BACK_INVALS carry into a higher byte
+    never see a count half updated (white-box start of each count)."""
+    env = await start(dut, seed=456, watchdog=80_000)
+    for index, start_value in enumerate((0x0000_00FF, 0x0000_FFFF, 0x00FF_FFFF, 0x7FFF_FFFF)):
+        await filter_hits_from(env, start_value, 1 + index)
+        await back_invals_from(env, start_value, 1 + index)
     env.finish()
 
 
