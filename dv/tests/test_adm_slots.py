@@ -1,24 +1,26 @@
 """Who is admitted in which slot into which entry, against the admission model."""
 
 import random
+from dataclasses import dataclass
 
 import cocotb
 
 from lib.admission import (
-    POOL, REGION_BUSY, TC_ENTRIES, TC_ENTRIES_RESET, AdmissionModel, Request, SlotWatch, Timeline, first_handshakes,
-    written_limits,
+    HN_ENTRIES, POOL_ENTRIES, REGION_BUSY, TC_ENTRIES, TC_ENTRIES_RESET, AdmissionModel, EntryLayout, Request,
+    SlotWatch, Timeline, first_handshakes, written_limits,
 )
-from lib.bounds import retire_allowance
+from lib.bounds import HN, POOL, pool_reset_table, retire_allowance
 from lib.env import SEED_STRIDE
 from lib.latency import ADMISSION_SLACK, CLUSTER_ELIGIBLE
 from lib.maint import MAINT_CMD, MAINT_END_HI, MAINT_END_LO, MAINT_OP, MAINT_START_HI, MAINT_START_LO, \
     MAINT_STATUS, ADDRESS_LOW_MASK, BUSY, CMD_START
 from lib.registers import ACTIVE_SLOT, ALL_REQUESTERS, RegionSetting, SHADOW_SLOT, STATUS, STATUS_SWAP_PENDING, \
     SWAP
+from lib.pool_env import PoolEnv
 from lib.steps import expect_equal, start
 from model.encodings import (
     FIRST_IO_REQUESTER, FRAME_CYCLES, LINE_BYTES, MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, NUM_REGIONS,
-    NUM_SLOTS, SLOT_IDLE, SLOT_CYCLES, Req, State, address_of, line_of, reset_slot_owner,
+    NUM_SLOTS, SLOT_IDLE, SLOT_CYCLES, Req, State, address_of, initial_line, line_of, reset_slot_owner,
 )
 from model.maint_model import MaintOp
 from test_counters_update import SlotClock, find_slot_clock
@@ -32,6 +34,22 @@ REGION_SPAN = 0x0010_0000
 # cycles after the write, give or take one.
 AXI_READY = 4
 ENGINE_READY = (3, 5)
+
+
+@dataclass
+class Target:
+    """What a build puts behind each requester number."""
+    layout: EntryLayout
+    clusters: tuple
+    ports: dict
+    reset_table: list
+    bounds: object
+
+
+HN_TARGET = Target(HN_ENTRIES, tuple(range(NUM_CLUSTERS)),
+                   {FIRST_IO_REQUESTER + port: port for port in range(NUM_IO_PORTS)},
+                   [reset_slot_owner(slot) for slot in range(NUM_SLOTS)], HN)
+POOL_TARGET = Target(POOL_ENTRIES, (), {port: port for port in range(MAINT_REQUESTER)}, pool_reset_table(), POOL)
 
 
 class Schedule(SlotClock):
@@ -75,7 +93,7 @@ class Round:
         self.rng = test.rng
         self.number = number
         self.requests = []
-        self.handshakes = {port: [] for port in range(NUM_IO_PORTS)}
+        self.handshakes = {port: [] for port in test.target.ports.values()}
         self.running = True
 
     def plan(self):
@@ -83,7 +101,15 @@ class Round:
         regions = list(range(NUM_REGIONS))
         rng.shuffle(regions)
         counts = {}
-        if self.test.heavy:
+        target = self.test.target
+        if not target.clusters:
+            ports = sorted(target.ports)
+            for requester in (rng.sample(ports, 3) if self.test.heavy else ports):
+                if self.test.heavy or rng.random() < 0.6:
+                    counts[requester] = 4 if self.test.heavy else rng.randint(1, 3)
+            if not self.test.heavy and rng.random() < 0.4:
+                counts[MAINT_REQUESTER] = 1
+        elif self.test.heavy:
             # Few requesters, each deep, so that their reserved entries run
             # out while slots are still free
             for cluster in rng.sample(range(NUM_CLUSTERS), 2):
@@ -125,9 +151,9 @@ class Round:
                 await env.cycles(start)
             line = self.line(request)
             self.test.dram_lines[line] = request
-            if requester < NUM_CLUSTERS:
+            if requester in self.test.target.clusters:
                 await self.cluster_read(request, line)
-            elif requester < FIRST_IO_REQUESTER + NUM_IO_PORTS:
+            elif requester in self.test.target.ports:
                 self.test.tasks.append(cocotb.start_soon(self.axi_read(request, line)))
                 await env.wait_until(lambda: request.ready is not None, 2000, f"AR handshake of {request.what}")
             else:
@@ -158,9 +184,9 @@ class Round:
 
     async def axi_read(self, request, line):
         env = self.env
-        port = request.requester - FIRST_IO_REQUESTER
+        port = self.test.target.ports[request.requester]
         address = address_of(line)
-        task = cocotb.start_soon(env.ports[port].read(address, LINE_BYTES, snoop=False))
+        task = cocotb.start_soon(env.ports[port].master.read(address, LINE_BYTES, arid=0, cache=0b0011, user=0))
         seen = self.handshakes[port]
         await env.wait_until(lambda: any(item[1] == address for item in seen), 2000, f"AR of {request.what}")
         handshake = next(cycle for cycle, item in seen if item == address)
@@ -168,6 +194,7 @@ class Round:
         request.ready = (handshake + AXI_READY, handshake + AXI_READY)
         result = await task
         expect_equal(env, f"response of {request.what}", int(result.resp), 0)
+        expect_equal(env, f"data of {request.what}", bytes(result.data), initial_line(line))
         request.live_until = env.cycle - 1
 
     async def engine_line(self, request, line):
@@ -186,14 +213,15 @@ class Round:
 
 
 class AdmissionTest:
-    def __init__(self, env, seed, heavy):
+    def __init__(self, env, seed, heavy, target):
         self.env = env
         self.heavy = heavy
+        self.target = target
         self.rng = random.Random(seed + SEED_STRIDE * env.seed_offset)
         self.critical = [self.rng.random() < 0.5 for _ in range(NUM_REGIONS)]
         self.next_line = [0] * NUM_REGIONS
         self.limits = TC_ENTRIES_RESET
-        self.table = [reset_slot_owner(slot) for slot in range(NUM_SLOTS)]
+        self.table = list(target.reset_table)
         self.dram_lines = {}
         self.tasks = []
         self.watch = None
@@ -265,7 +293,7 @@ class AdmissionTest:
         self.watch.start()
         monitors = [cocotb.start_soon(first_handshakes(env, port, current.handshakes[port],
                                                        lambda: current.running))
-                    for port in range(NUM_IO_PORTS)]
+                    for port in self.target.ports.values()]
         await env.cycles(16)
 
         # Mid-round register writes
@@ -346,7 +374,7 @@ class AdmissionTest:
             if first_zero is None:
                 env.fail(f"REGION_BUSY bit {request.region} never cleared after {request.what}")
             if request.live_until is not None:
-                allowance = retire_allowance(request.requester, env.model.regions)
+                allowance = retire_allowance(request.requester, env.model.regions, build=self.target.bounds)
                 if first_zero - 1 > request.live_until + allowance + 2:
                     env.fail(f"REGION_BUSY bit {request.region} still set in cycle {first_zero - 1}, more than "
                              f"{allowance} + 2 cycles after the end of {request.what} in {request.live_until}")
@@ -368,7 +396,7 @@ class AdmissionTest:
         for earlier, later in zip(starts, starts[1:]):
             if later - earlier != SLOT_CYCLES:
                 env.fail(f"slot starts {earlier} to {later} not all covered by the counter reads")
-        model = AdmissionModel(current.requests, timeline, self.watch.busy_reads())
+        model = AdmissionModel(current.requests, timeline, self.watch.busy_reads(), self.target.layout)
         problem = model.run(starts, outcomes)
         if problem:
             for request in current.requests:
@@ -383,20 +411,25 @@ class AdmissionTest:
         self.stats["slots"] += len(starts)
         self.stats["reclaimed"] += sum(outcomes[cycle][1] for cycle in starts)
         self.stats["idle_empty"] += sum(1 for cycle in starts if outcomes[cycle] == (1, 0))
-        self.stats["pool"] += sum(1 for request in current.requests if request.seen_entry in POOL)
+        self.stats["pool"] += sum(1 for request in current.requests if request.seen_entry in self.target.layout.pool)
         self.stats["engine"] += sum(1 for request in current.requests if request.requester == MAINT_REQUESTER)
 
 
-async def run(dut, seed, rounds, heavy=False):
-    env = await start(dut, regions=[], seed=seed, watchdog=400_000)
-    env.track_model = False
+async def run(dut, seed, rounds, heavy=False, target=HN_TARGET):
+    if target is HN_TARGET:
+        env = await start(dut, regions=[], seed=seed, watchdog=400_000)
+        env.track_model = False
+    else:
+        env = PoolEnv(dut, seed=seed, watchdog=400_000, slc_kib=32)
+        await env.init([])
     env.dram.slowest = True
-    test = AdmissionTest(env, seed, heavy)
+    test = AdmissionTest(env, seed, heavy, target)
     await test.setup()
     for number in range(rounds):
         await test.round(number)
     env.log.info(f"admission model: {test.stats}")
-    wanted = ["reclaimed", "idle_empty", "swaps", "limit_writes", "pool"] + ([] if heavy else ["engine"])
+    wanted = ["reclaimed", "idle_empty", "swaps", "pool"] + ([] if heavy else ["engine"]) + \
+        (["limit_writes"] if target.layout.limited else [])
     missed = [name for name in wanted if not test.stats[name]]
     if missed:
         env.fail(f"the rounds never reached {missed}")

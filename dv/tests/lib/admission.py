@@ -14,18 +14,28 @@ from .registers import IDLE_SLOTS, RECLAIMED_SLOTS
 REGION_BUSY = 0x034
 TC_ENTRIES = 0x030
 TC_ENTRIES_RESET = 0xAA
-POOL = (13, 14, 15)
 COUNTER_MASK = 0xFFFF_FFFF
 # Cap on the branches the model follows at once, far above what a round needs
 MAX_STATES = 20_000
 
 
-def reserved(requester):
-    if requester < NUM_CLUSTERS:
-        return (2 * requester, 2 * requester + 1)
-    if requester < FIRST_IO_REQUESTER + NUM_IO_PORTS:
-        return (8 + requester - FIRST_IO_REQUESTER,)
-    return (12,)
+@dataclass(frozen=True)
+class EntryLayout:
+    """Reserved entries of every requester, the shared pool, and the
+    requesters that TC_ENTRIES limits."""
+    reserved: dict
+    pool: tuple
+    limited: tuple
+
+
+HN_ENTRIES = EntryLayout(
+    reserved={**{cluster: (2 * cluster, 2 * cluster + 1) for cluster in range(NUM_CLUSTERS)},
+              **{FIRST_IO_REQUESTER + port: (8 + port,) for port in range(NUM_IO_PORTS)},
+              NUM_REQUESTERS - 1: (12,)},
+    pool=(13, 14, 15),
+    limited=tuple(range(NUM_CLUSTERS)))
+POOL_ENTRIES = EntryLayout(reserved={requester: (requester,) for requester in range(NUM_REQUESTERS)},
+                           pool=tuple(range(NUM_REQUESTERS, 16)), limited=())
 
 
 def limit_of(value, requester):
@@ -167,7 +177,8 @@ class AdmissionModel:
     the round robin, which the specification leaves open, and from the
     windows of eligibility and retirement that the pins cannot close."""
 
-    def __init__(self, requests, timeline, busy_reads=()):
+    def __init__(self, requests, timeline, busy_reads=(), layout=HN_ENTRIES):
+        self.layout = layout
         self.requests = requests
         self.timeline = timeline
         self.busy_reads = busy_reads
@@ -188,15 +199,15 @@ class AdmissionModel:
 
     def open_entries(self, entries, request, limits, with_pool):
         """Entries the head may take, in the order it takes them."""
-        own = reserved(request.requester)
-        if request.time_critical and request.requester < NUM_CLUSTERS:
+        own = self.layout.reserved[request.requester]
+        if request.time_critical and request.requester in self.layout.limited:
             critical = sum(1 for entry in own if entries[entry] is not None and
                            self.requests[entries[entry]].time_critical)
             if critical >= limit_of(limits, request.requester):
                 return []
         choices = [entry for entry in own if entries[entry] is None]
         if with_pool and not request.time_critical:
-            choices += [entry for entry in POOL if entries[entry] is None]
+            choices += [entry for entry in self.layout.pool if entries[entry] is None]
         return choices
 
     def releases(self, entries, cycle):
