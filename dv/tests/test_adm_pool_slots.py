@@ -18,3 +18,9 @@ async def test_adm_pool_slots_heavy(dut):
     """Three AXI ports four reads deep in every round, so best-effort reads
     go to the pool."""
     await run(dut, seed=492, rounds=20, heavy=True, target=POOL_TARGET)
+
+
+@cocotb.test()
+async def test_adm_pool_round_robin(dut):
+    """Reclaimed slots in strict round-robin order, as in the hn build."""
+    await run(dut, seed=493, rounds=12, heavy=True, target=POOL_TARGET, round_robin=True)

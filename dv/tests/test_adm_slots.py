@@ -213,8 +213,9 @@ class Round:
 
 
 class AdmissionTest:
-    def __init__(self, env, seed, heavy, target):
+    def __init__(self, env, seed, heavy, target, round_robin):
         self.env = env
+        self.round_robin = round_robin
         self.heavy = heavy
         self.target = target
         self.rng = random.Random(seed + SEED_STRIDE * env.seed_offset)
@@ -396,7 +397,8 @@ class AdmissionTest:
         for earlier, later in zip(starts, starts[1:]):
             if later - earlier != SLOT_CYCLES:
                 env.fail(f"slot starts {earlier} to {later} not all covered by the counter reads")
-        model = AdmissionModel(current.requests, timeline, self.watch.busy_reads(), self.target.layout)
+        model = AdmissionModel(current.requests, timeline, self.watch.busy_reads(), self.target.layout,
+                               round_robin=self.round_robin)
         problem = model.run(starts, outcomes)
         if problem:
             for request in current.requests:
@@ -415,7 +417,7 @@ class AdmissionTest:
         self.stats["engine"] += sum(1 for request in current.requests if request.requester == MAINT_REQUESTER)
 
 
-async def run(dut, seed, rounds, heavy=False, target=HN_TARGET):
+async def run(dut, seed, rounds, heavy=False, target=HN_TARGET, round_robin=False):
     if target is HN_TARGET:
         env = await start(dut, regions=[], seed=seed, watchdog=400_000)
         env.track_model = False
@@ -423,7 +425,7 @@ async def run(dut, seed, rounds, heavy=False, target=HN_TARGET):
         env = PoolEnv(dut, seed=seed, watchdog=400_000, slc_kib=32)
         await env.init([])
     env.dram.slowest = True
-    test = AdmissionTest(env, seed, heavy, target)
+    test = AdmissionTest(env, seed, heavy, target, round_robin)
     await test.setup()
     for number in range(rounds):
         await test.round(number)

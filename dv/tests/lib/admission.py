@@ -177,8 +177,9 @@ class AdmissionModel:
     the round robin, which the specification leaves open, and from the
     windows of eligibility and retirement that the pins cannot close."""
 
-    def __init__(self, requests, timeline, busy_reads=(), layout=HN_ENTRIES):
+    def __init__(self, requests, timeline, busy_reads=(), layout=HN_ENTRIES, round_robin=False):
         self.layout = layout
+        self.round_robin = round_robin
         self.requests = requests
         self.timeline = timeline
         self.busy_reads = busy_reads
@@ -187,10 +188,15 @@ class AdmissionModel:
             self.by_requester.setdefault(request.requester, []).append(request)
         self.notes = []
 
-    # A state is the index of every requester's head and the holder of every entry
+    # A state is the index of every requester's head, the holder of every
+    # entry and, in round-robin mode, the last requester admitted in a
+    # reclaimed slot
 
     def initial(self):
-        return (tuple(0 for _ in range(NUM_REQUESTERS)), tuple(None for _ in range(16)))
+        heads, entries = tuple(0 for _ in range(NUM_REQUESTERS)), tuple(None for _ in range(16))
+        if not self.round_robin:
+            return {(heads, entries, None)}
+        return {(heads, entries, last) for last in range(NUM_REQUESTERS)}
 
     def head(self, state, requester):
         queue = self.by_requester.get(requester, [])
@@ -241,12 +247,13 @@ class AdmissionModel:
             return False
         return None
 
-    def admit(self, state, request, entry):
+    def admit(self, state, request, entry, reclaimed=False):
         heads = list(state[0])
         heads[request.requester] += 1
         entries = list(state[1])
         entries[entry] = request.number
-        return (tuple(heads), tuple(entries))
+        last = request.requester if reclaimed and self.round_robin else state[2]
+        return (tuple(heads), tuple(entries), last)
 
     def step(self, state, cycle):
         """Successors of state at the slot start in cycle, each with its
@@ -254,7 +261,7 @@ class AdmissionModel:
         limits = self.timeline.limits_at(cycle)
         results = []
         for entries in self.releases(state[1], cycle):
-            base = (state[0], entries)
+            base = (state[0], entries, state[2])
             readiness = {}
             unsure = []
             for requester in self.by_requester:
@@ -281,13 +288,19 @@ class AdmissionModel:
             if choices:
                 return [((0, 0), head, choices[0], self.admit(state, head, choices[0]))]
         results = []
-        for requester, is_ready in ready.items():
-            if not is_ready:
+        order = sorted(ready)
+        if self.round_robin:
+            # The first candidate after the last one admitted in a reclaimed slot
+            order = sorted(ready, key=lambda requester: (requester - state[2] - 1) % NUM_REQUESTERS)
+        for requester in order:
+            if not ready[requester]:
                 continue
             head = self.head(state, requester)
             choices = self.open_entries(entries, head, limits, with_pool=True)
             if choices:
-                results.append(((1, 1), head, choices[0], self.admit(state, head, choices[0])))
+                results.append(((1, 1), head, choices[0], self.admit(state, head, choices[0], reclaimed=True)))
+                if self.round_robin:
+                    break
         if not results:
             results.append(((1, 0), None, None, state))
         return results
@@ -295,7 +308,7 @@ class AdmissionModel:
     def run(self, slot_starts, outcomes):
         """Returns None when some run matches everything seen, else a
         description of where the last runs died."""
-        states = {self.initial()}
+        states = self.initial()
         for cycle in slot_starts:
             seen = outcomes.get(cycle)
             survivors = set()
