@@ -14,7 +14,7 @@ from lib.env import SEED_STRIDE
 from lib.latency import ADMISSION_SLACK, CLUSTER_ELIGIBLE
 from lib.maint import MAINT_CMD, MAINT_END_HI, MAINT_END_LO, MAINT_OP, MAINT_START_HI, MAINT_START_LO, \
     MAINT_STATUS, ADDRESS_LOW_MASK, BUSY, CMD_START
-from lib.registers import ACTIVE_SLOT, ALL_REQUESTERS, RegionSetting, SHADOW_SLOT, STATUS, STATUS_SWAP_PENDING, \
+from lib.registers import ACTIVE_SLOT, ALL_REQUESTERS, REGION, REGION_STRIDE, RegionSetting, SHADOW_SLOT, STATUS, STATUS_SWAP_PENDING, \
     SWAP
 from lib.pool_env import PoolEnv
 from lib.steps import expect_equal, start
@@ -229,7 +229,7 @@ class AdmissionTest:
         self.accesses = None
         self.clock = None
         self.stats = {"rounds": 0, "requests": 0, "slots": 0, "reclaimed": 0, "idle_empty": 0, "swaps": 0,
-                      "limit_writes": 0, "pool": 0, "engine": 0}
+                      "limit_writes": 0, "pool": 0, "engine": 0, "region_writes": 0}
         accept = env.dram.accept_read
 
         def accepted(cycle, ident, address):
@@ -315,6 +315,9 @@ class AdmissionTest:
             self.limits = after
             self.stats["limit_writes"] += 1
 
+        if rng.random() < 0.5:
+            self.flip_region(current, timeline)
+
         requesters = sorted({request.requester for request in current.requests})
         runners = [cocotb.start_soon(current.run_requester(requester, rng.randint(0, 48)))
                    for requester in requesters]
@@ -347,6 +350,27 @@ class AdmissionTest:
                 expect_equal(env, f"ACTIVE_SLOT[{slot}] after the swap", await env.regs.read(ACTIVE_SLOT + 4 * slot),
                              shadow[slot])
         self.check(current, timeline)
+
+    def flip_region(self, current, timeline):
+        """Turn the class of one region of the round over while its request
+        may still wait, without disabling it first."""
+        env, rng = self.env, self.rng
+        region = rng.choice(current.requests).region
+        critical = not self.critical[region]
+        setting = region_setting(region, critical)
+        control = 1 | (int(critical) << 2) | (0xFF << 8) | (ALL_REQUESTERS << 16)
+
+        def written(cycle):
+            timeline.region_writes.append((cycle, region, critical))
+            env.model.set_region(region, setting.model())
+
+        async def write():
+            await env.cycles(rng.randint(0, 150))
+            self.watch.write(REGION + REGION_STRIDE * region, control, written)
+
+        self.tasks.append(cocotb.start_soon(write()))
+        self.critical[region] = critical
+        self.stats["region_writes"] += 1
 
     def retire_windows(self, current):
         """From REGION_BUSY: a read of 1 in cycle a means not retired before
@@ -430,7 +454,7 @@ async def run(dut, seed, rounds, heavy=False, target=HN_TARGET, round_robin=Fals
     for number in range(rounds):
         await test.round(number)
     env.log.info(f"admission model: {test.stats}")
-    wanted = ["reclaimed", "idle_empty", "swaps", "pool"] + ([] if heavy else ["engine"]) + \
+    wanted = ["reclaimed", "idle_empty", "swaps", "pool", "region_writes"] + ([] if heavy else ["engine"]) + \
         (["limit_writes"] if target.layout.limited else [])
     missed = [name for name in wanted if not test.stats[name]]
     if missed:

@@ -80,6 +80,15 @@ class Timeline:
     swap_write: int = None
     limit_writes: list = field(default_factory=list)
     limits_before: int = TC_ENTRIES_RESET
+    region_writes: list = field(default_factory=list)
+
+    def critical_at(self, request, cycle):
+        """A region write in cycle w reaches admissions from w + 2."""
+        value = request.time_critical
+        for written, region, critical in self.region_writes:
+            if region == request.region and written + 2 <= cycle:
+                value = critical
+        return value
 
     def limits_at(self, cycle):
         value = self.limits_before
@@ -203,16 +212,16 @@ class AdmissionModel:
         index = state[0][requester]
         return queue[index] if index < len(queue) else None
 
-    def open_entries(self, entries, request, limits, with_pool):
+    def open_entries(self, entries, request, cycle, with_pool):
         """Entries the head may take, in the order it takes them."""
         own = self.layout.reserved[request.requester]
-        if request.time_critical and request.requester in self.layout.limited:
-            critical = sum(1 for entry in own if entries[entry] is not None and
-                           self.requests[entries[entry]].time_critical)
-            if critical >= limit_of(limits, request.requester):
+        time_critical = self.timeline.critical_at(request, cycle)
+        if time_critical and request.requester in self.layout.limited:
+            critical = sum(1 for entry in own if entries[entry] is not None and entries[entry][1])
+            if critical >= limit_of(self.timeline.limits_at(cycle), request.requester):
                 return []
         choices = [entry for entry in own if entries[entry] is None]
-        if with_pool and not request.time_critical:
+        if with_pool and not time_critical:
             choices += [entry for entry in self.layout.pool if entries[entry] is None]
         return choices
 
@@ -221,10 +230,10 @@ class AdmissionModel:
         applied, each release still in its window taken or not."""
         fixed = list(entries)
         open_ones = []
-        for entry, number in enumerate(entries):
-            if number is None:
+        for entry, holder in enumerate(entries):
+            if holder is None:
                 continue
-            low, high = self.requests[number].retire
+            low, high = self.requests[holder[0]].retire
             if cycle > high + 1:
                 fixed[entry] = None
             elif cycle >= low:
@@ -247,18 +256,17 @@ class AdmissionModel:
             return False
         return None
 
-    def admit(self, state, request, entry, reclaimed=False):
+    def admit(self, state, request, entry, cycle, reclaimed=False):
         heads = list(state[0])
         heads[request.requester] += 1
         entries = list(state[1])
-        entries[entry] = request.number
+        entries[entry] = (request.number, self.timeline.critical_at(request, cycle))
         last = request.requester if reclaimed and self.round_robin else state[2]
         return (tuple(heads), tuple(entries), last)
 
     def step(self, state, cycle):
         """Successors of state at the slot start in cycle, each with its
         outcome (idle, reclaimed) and the request admitted, if any."""
-        limits = self.timeline.limits_at(cycle)
         results = []
         for entries in self.releases(state[1], cycle):
             base = (state[0], entries, state[2])
@@ -277,16 +285,16 @@ class AdmissionModel:
                 for bit, requester in enumerate(unsure):
                     ready[requester] = bool(mask >> bit & 1)
                 for owner in self.timeline.owners_at(cycle):
-                    results += self.decide(base, cycle, limits, ready, owner)
+                    results += self.decide(base, cycle, ready, owner)
         return results
 
-    def decide(self, state, cycle, limits, ready, owner):
+    def decide(self, state, cycle, ready, owner):
         entries = state[1]
         if owner < NUM_REQUESTERS and ready.get(owner):
             head = self.head(state, owner)
-            choices = self.open_entries(entries, head, limits, with_pool=False)
+            choices = self.open_entries(entries, head, cycle, with_pool=False)
             if choices:
-                return [((0, 0), head, choices[0], self.admit(state, head, choices[0]))]
+                return [((0, 0), head, choices[0], self.admit(state, head, choices[0], cycle))]
         results = []
         order = sorted(ready)
         if self.round_robin:
@@ -296,9 +304,9 @@ class AdmissionModel:
             if not ready[requester]:
                 continue
             head = self.head(state, requester)
-            choices = self.open_entries(entries, head, limits, with_pool=True)
+            choices = self.open_entries(entries, head, cycle, with_pool=True)
             if choices:
-                results.append(((1, 1), head, choices[0], self.admit(state, head, choices[0], reclaimed=True)))
+                results.append(((1, 1), head, choices[0], self.admit(state, head, choices[0], cycle, reclaimed=True)))
                 if self.round_robin:
                     break
         if not results:
