@@ -274,6 +274,7 @@ class AdmissionTest:
         value = sum(rng.choice((1, 2, 2, 1, 0, 3)) << (2 * cluster) for cluster in range(NUM_CLUSTERS))
         await env.regs.write(TC_ENTRIES, value)
         self.limits = written_limits(self.limits, value)
+        expect_equal(env, f"TC_ENTRIES after writing {value:#04x}", await env.regs.read(TC_ENTRIES), self.limits)
         shadow = None
         if rng.random() < 0.5:
             shadow = random_table(rng)
