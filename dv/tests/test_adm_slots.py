@@ -305,16 +305,10 @@ class AdmissionTest:
                 self.watch.write(SWAP, 1, lambda cycle: setattr(timeline, "swap_write", cycle))
             self.tasks.append(cocotb.start_soon(swap()))
             timeline.tables[1] = effective(shadow)
-        if rng.random() < 0.5:
-            value = sum(rng.choice((1, 2, 0)) << (2 * cluster) for cluster in range(NUM_CLUSTERS))
-            after = written_limits(self.limits, value)
-
-            async def limit_write():
-                await env.cycles(rng.randint(0, 150))
-                self.watch.write(TC_ENTRIES, value, lambda cycle: timeline.limit_writes.append((cycle, after)))
-            self.tasks.append(cocotb.start_soon(limit_write()))
-            self.limits = after
-            self.stats["limit_writes"] += 1
+        if self.heavy and self.target.layout.limited:
+            self.limit_writes(timeline, rng.randint(1, 3))
+        elif rng.random() < 0.5:
+            self.limit_writes(timeline, 1)
 
         if rng.random() < 0.5:
             self.flip_region(current, timeline)
@@ -351,6 +345,24 @@ class AdmissionTest:
                 expect_equal(env, f"ACTIVE_SLOT[{slot}] after the swap", await env.regs.read(ACTIVE_SLOT + 4 * slot),
                              shadow[slot])
         self.check(current, timeline)
+
+    def limit_writes(self, timeline, count):
+        """TC_ENTRIES writes in mid-round, in order, each with its value."""
+        env, rng = self.env, self.rng
+        writes = []
+        for _ in range(count):
+            value = sum(rng.choice((1, 2, 0)) << (2 * cluster) for cluster in range(NUM_CLUSTERS))
+            self.limits = written_limits(self.limits, value)
+            writes.append((value, self.limits))
+        self.stats["limit_writes"] += count
+
+        async def write():
+            for value, after in writes:
+                await env.cycles(rng.randint(0, 150 // count))
+                self.watch.write(TC_ENTRIES, value, lambda cycle, after=after: timeline.limit_writes.append(
+                    (cycle, after)))
+
+        self.tasks.append(cocotb.start_soon(write()))
 
     def flip_region(self, current, timeline):
         """Turn the class of one region of the round over while its request
