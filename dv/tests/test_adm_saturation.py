@@ -215,6 +215,8 @@ async def snoops_at_top(env):
         if env.clusters[0].state(line) in (State.UC, State.UCE):
             env.clusters[0].silent_evict(line)
         await quiet(env)
+        await regs.write(SNOOPS_SENT, 0)
+        expect_equal(env, f"SNOOPS_SENT cleared at {expected:#x} on an idle home", await regs.read(SNOOPS_SENT), 0)
 
 
 class Reader:
@@ -259,6 +261,8 @@ async def filter_hits_from(env, start_value, index):
     final = min(TOP32, start_value + hits)
     await reader.check("FILTER_HITS", start_value, final)
     expect_equal(env, f"FILTER_HITS after {hits} hits from {start_value:#x}", await regs.read(FILTER_HITS), final)
+    await regs.write(FILTER_HITS, 0)
+    expect_equal(env, f"FILTER_HITS cleared at {final:#x} on an idle home", await regs.read(FILTER_HITS), 0)
     if hits < 2:
         env.fail(f"only {hits} filter hits, too few to pass {start_value:#x} + 1")
 
@@ -281,6 +285,8 @@ async def back_invals_from(env, start_value, index):
     await reader.check("BACK_INVALS", start_value, final)
     expect_equal(env, f"BACK_INVALS after {len(rounds)} back-invalidations from {start_value:#x}",
                  await regs.read(BACK_INVALS), final)
+    await regs.write(BACK_INVALS, 0)
+    expect_equal(env, f"BACK_INVALS cleared at {final:#x} on an idle home", await regs.read(BACK_INVALS), 0)
 
 
 @cocotb.test()
