@@ -172,14 +172,12 @@ class Round:
                 request.ready = (eligible, eligible)
             else:
                 request.ready = (eligible, txn.complete_cycle + CLUSTER_ELIGIBLE + ADMISSION_SLACK)
-            request.issued = txn.issue_cycle
             request.live_until = txn.compack_cycle
             if agent.state(line) in (State.SC, State.UC, State.UCE):
                 agent.silent_evict(line)
 
         self.test.tasks.append(cocotb.start_soon(finish()))
         await self.env.wait_until(lambda: txn.issue_cycle is not None, 2000, f"issue of {request.what}")
-        request.issued = txn.issue_cycle
         request.ready = (txn.issue_cycle + CLUSTER_ELIGIBLE, txn.issue_cycle + CLUSTER_ELIGIBLE)
 
     async def axi_read(self, request, line):
@@ -190,7 +188,6 @@ class Round:
         seen = self.handshakes[port]
         await env.wait_until(lambda: any(item[1] == address for item in seen), 2000, f"AR of {request.what}")
         handshake = next(cycle for cycle, item in seen if item == address)
-        request.issued = handshake
         request.ready = (handshake + AXI_READY, handshake + AXI_READY)
         result = await task
         expect_equal(env, f"response of {request.what}", int(result.resp), 0)
@@ -208,7 +205,6 @@ class Round:
         watch.write(MAINT_END_HI, first >> 32)
         watch.write(MAINT_CMD, CMD_START, written.append)
         await self.env.wait_until(lambda: written, 2000, "start write of the engine")
-        request.issued = written[0]
         request.ready = (written[0] + ENGINE_READY[0], written[0] + ENGINE_READY[1])
 
 

@@ -68,13 +68,12 @@ class Request:
     seen_entry: int = None
     seen_ar: int = None
     live_until: int = None
-    issued: int = None
 
 
 @dataclass
 class Timeline:
-    """The facts of one round: active tables with the cycle of the swap,
-    TC_ENTRIES writes and the slot counter outcomes."""
+    """The register writes of one round: the active table before and after
+    the swap write, and the TC_ENTRIES and region writes with their cycles."""
     slot_start: object
     tables: list = field(default_factory=list)
     swap_write: int = None
@@ -195,7 +194,6 @@ class AdmissionModel:
         self.by_requester = {}
         for request in requests:
             self.by_requester.setdefault(request.requester, []).append(request)
-        self.notes = []
 
     # A state is the index of every requester's head, the holder of every
     # entry and, in round-robin mode, the last requester admitted in a
