@@ -1574,8 +1574,9 @@ physical storage the DRAM write response.
 
 Software writes the shadow table and sets ``SWAP``. The active table is
 replaced at the next frame boundary (the first cycle of slot 0), and the
-admission decided in that cycle already uses the new table. Transactions
-admitted before are not affected.
+admission decided in that cycle already uses the new table. A ``SWAP``
+write whose access phase is in the last cycle of a frame still swaps at the
+boundary that follows it. Transactions admitted before are not affected.
 
 Regions
 ~~~~~~~

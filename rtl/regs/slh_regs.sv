@@ -204,22 +204,22 @@ module slh_regs
   end
 
   // Register state
-  slc_way_mask_t                  locked_ways_q;
-  logic          [           7:0] snoop_timeout_q;
-  logic          [           7:0] compack_timeout_q;
-  logic          [  IrqWidth-1:0] irq_status_q;
-  logic          [  IrqWidth-1:0] irq_enable_q;
-  logic                           swap_pending_q;
-  slot_table_t                    shadow_q;
-  region_cfg_t   [NumRegions-1:0] regions_q;
-  tc_limit_t     [NumClusters-1:0] tc_limit_q;
+  slc_way_mask_t                             locked_ways_q;
+  logic          [                      7:0] snoop_timeout_q;
+  logic          [                      7:0] compack_timeout_q;
+  logic          [             IrqWidth-1:0] irq_status_q;
+  logic          [             IrqWidth-1:0] irq_enable_q;
+  logic                                      swap_pending_q;
+  slot_table_t                               shadow_q;
+  region_cfg_t   [           NumRegions-1:0] regions_q;
+  tc_limit_t     [          NumClusters-1:0] tc_limit_q;
 
   // Monitors and logs
-  reg_req_t window_reg;
-  reg_rsp_t monitor_reg;
-  reg_rsp_t log_reg;
-  logic     bound_violation;
-  logic [$clog2(NumClusters+1)-1:0] snoops_sent;
+  reg_req_t                                  window_reg;
+  reg_rsp_t                                  monitor_reg;
+  reg_rsp_t                                  log_reg;
+  logic                                      bound_violation;
+  logic          [$clog2(NumClusters+1)-1:0] snoops_sent;
 
   assign window_reg.write  = apb_pwrite_i;
   assign window_reg.offset = offset[RegWindowOffsetWidth-1:0];
@@ -264,8 +264,8 @@ module slh_regs
   );
 
   // Read word
-  word_t                          read_word;
-  region_cfg_t                    region;
+  word_t       read_word;
+  region_cfg_t region;
 
   assign region = regions_q[region_index];
 
@@ -329,8 +329,8 @@ module slh_regs
   assign write_ones = apb_pwdata_i[IrqWidth-1:0] & byte_mask[IrqWidth-1:0];
 
   // Swap request and interrupt status
-  // A request that lands in the cycle of a swap stays pending for the next
-  // frame, because the swap already took the shadow table as it was.
+  // A request in the last cycle of a frame goes to the scheduler at once, so
+  // it swaps at the boundary that follows, as a write one cycle earlier does.
   logic                swap_request;
   logic [IrqWidth-1:0] irq_events;
   logic [IrqWidth-1:0] irq_clear;
@@ -346,14 +346,14 @@ module slh_regs
     irq_events[IrqMaintDone]      = maint_done_i;
     irq_events[IrqMaintError]     = maint_error_i;
   end
-  assign irq_clear    = (write && (selected == RegIrqStatus)) ? write_ones : '0;
+  assign irq_clear = (write && (selected == RegIrqStatus)) ? write_ones : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       swap_pending_q <= 1'b0;
       irq_status_q   <= '0;
     end else begin
-      swap_pending_q <= (swap_pending_q && !swap_done_i) || swap_request;
+      swap_pending_q <= (swap_pending_q || swap_request) && !swap_done_i;
       irq_status_q   <= (irq_status_q & ~irq_clear) | irq_events;
     end
   end
@@ -413,25 +413,25 @@ module slh_regs
   end
 
   // Outputs
-  assign apb_prdata_o          = read_word;
-  assign apb_pready_o          = 1'b1;
+  assign apb_prdata_o = read_word;
+  assign apb_pready_o = 1'b1;
   assign apb_pslverr_o         = access && ((selected == RegNone) ||
                                             (selected == RegMaint && maint_reg_i.error) ||
                                             (selected == RegMonitor && monitor_reg.error) ||
                                             (selected == RegLog && log_reg.error));
 
-  assign maint_reg_valid_o     = access && (selected == RegMaint);
-  assign maint_reg_o           = window_reg;
-  assign irq_o                 = (irq_status_q & irq_enable_q) != '0;
+  assign maint_reg_valid_o = access && (selected == RegMaint);
+  assign maint_reg_o = window_reg;
+  assign irq_o = (irq_status_q & irq_enable_q) != '0;
 
-  assign cfg_o.regions         = regions_q;
-  assign cfg_o.locked_ways     = locked_ways_q;
-  assign cfg_o.snoop_timeout   = snoop_timeout_q;
+  assign cfg_o.regions = regions_q;
+  assign cfg_o.locked_ways = locked_ways_q;
+  assign cfg_o.snoop_timeout = snoop_timeout_q;
   assign cfg_o.compack_timeout = compack_timeout_q;
 
-  assign shadow_table_o        = shadow_q;
-  assign tc_limit_o            = tc_limit_q;
-  assign swap_pending_o        = swap_pending_q;
+  assign shadow_table_o = shadow_q;
+  assign tc_limit_o = tc_limit_q;
+  assign swap_pending_o = swap_pending_q || swap_request;
 
   // Checks
   `SLH_ASSERT_INIT(region_fields_fit, RegionAddrWidth - RegionLowShift == 8)
@@ -445,7 +445,7 @@ module slh_regs
   `SLH_ASSERT(setup_then_access, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i)
   `SLH_ASSERT(access_held, apb_psel_i && !apb_penable_i |=> $stable({apb_pwrite_i, apb_paddr_i}))
   `SLH_ASSERT(one_access_cycle, apb_penable_i |=> !apb_penable_i)
-  `SLH_ASSERT(swap_only_when_pending, swap_done_i |-> swap_pending_q)
+  `SLH_ASSERT(swap_only_when_pending, swap_done_i |-> swap_pending_q || swap_request)
   `SLH_ASSERT(irq_follows_status, irq_o == ((irq_status_q & irq_enable_q) != '0))
   for (genvar c = 0; c < NumClusters; c++) begin : gen_tc_limit_checks
     `SLH_ASSERT(tc_limit_legal, tc_limit_q[c] inside {2'd1, 2'd2})
