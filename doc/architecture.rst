@@ -319,7 +319,8 @@ Units and files
      - APB register block, latency monitors, event counters and error logs
    * - ``rtl/top``
      - ``slh_hn_top``, ``slh_pool_top``, ``slh_home_core``
-     - The two top levels and the back end that both instantiate
+     - The two top levels, and the core that both instantiate, which holds
+       every unit but the cluster ports and the snoop engine
    * - ``sw``
      - ``slh_regs.h``
      - Register header for software

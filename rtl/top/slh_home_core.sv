@@ -1,11 +1,11 @@
-// Back end shared by the hn and pool builds
+// Home node without its cluster side, shared by the hn and pool builds
 //
-// An admitted request, its region already looked up, goes straight into the
-// tracker, which runs it against the lookup pipeline, the SLC data banks and the
-// memory port. The top keeps its own port adapters, scheduler, region lookup and
-// registers, and the hn top attaches the snoop engine to the round channels. The
-// maintenance engine sits here too, because it walks the SLC tags through the
-// lookup pipeline.
+// Requests from the AXI ports, the maintenance engine and, in the hn build, the
+// cluster adapters of the top have their region looked up and are admitted by
+// the TDMA scheduler into the tracker, which runs them against the lookup
+// pipeline, the SLC data banks and the memory port. The hn top attaches its
+// snoop engine to the round channels and the snoop event inputs, and the pool
+// top ties them off.
 `include "slh_assert.svh"
 
 module slh_home_core
@@ -16,46 +16,60 @@ module slh_home_core
     parameter int unsigned SlcKib        = 128,
     parameter int unsigned FilterEntries = 4096
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    // Top reset as it comes, for the maintenance engine and its registers
-    input logic maint_rst_ni,
+    input  logic clk_i,
+    input  logic rst_ni,
+    // Synchronized reset, for the snoop engine of the hn build
+    output logic rst_no,
+    output logic init_done_o,
 
-    // Configuration
-    input region_cfg_t   [NumRegions-1:0] regions_i,
-    input slc_way_mask_t                  locked_ways_i,
-    input logic          [           7:0] snoop_timeout_i,
-    input logic          [           7:0] compack_timeout_i,
+    // Cluster requesters, left unread in the pool build
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic       [NumClusters-1:0] cluster_adm_valid_i,
+    input  adm_req_t   [NumClusters-1:0] cluster_adm_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       [NumClusters-1:0] cluster_adm_pop_o,
+    output logic       [NumClusters-1:0] cluster_port_rsp_valid_o,
+    output home_rsp_t  [NumClusters-1:0] cluster_port_rsp_o,
+    output logic       [NumClusters-1:0] cluster_port_dat_valid_o,
+    output home_dat_t  [NumClusters-1:0] cluster_port_dat_o,
+    output logic       [NumClusters-1:0] cluster_buf_read_o,
+    output buf_index_t [NumClusters-1:0] cluster_buf_index_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  line_t      [NumClusters-1:0] cluster_buf_data_i,
+    input  line_strb_t [NumClusters-1:0] cluster_buf_strb_i,
+    input  logic       [NumClusters-1:0] cluster_buf_superseded_i,
+    input  logic       [NumClusters-1:0] cluster_compack_valid_i,
+    input  txn_id_t    [NumClusters-1:0] cluster_compack_txn_id_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Scheduler
-    input  stamp_t      now_i,
-    input  logic        alloc_valid_i,
-    input  entry_t      alloc_entry_i,
-    input  logic        sched_valid_i,
-    input  adm_t        sched_i,
-    output entry_mask_t entry_busy_o,
-    output logic        init_done_o,
-
-    // Requester ports
-    output logic       [NumRequesters-1:0] port_rsp_valid_o,
-    output home_rsp_t  [NumRequesters-1:0] port_rsp_o,
-    output logic       [NumRequesters-1:0] port_dat_valid_o,
-    output home_dat_t  [NumRequesters-1:0] port_dat_o,
-    output logic       [NumRequesters-1:0] buf_read_o,
-    output buf_index_t [NumRequesters-1:0] buf_index_o,
-    input  line_t      [NumRequesters-1:0] buf_data_i,
-    input  line_strb_t [NumRequesters-1:0] buf_strb_i,
-    input  logic       [NumRequesters-1:0] buf_superseded_i,
-    input  logic       [NumRequesters-1:0] compack_valid_i,
-    input  txn_id_t    [NumRequesters-1:0] compack_txn_id_i,
-
-    // Snoop rounds
+    // Snoop engine
+    output logic       [            7:0] snoop_timeout_o,
     output logic                         round_valid_o,
     output snp_round_t                   round_o,
     input  logic       [NumClusters-1:0] snp_data_valid_i,
     input  snp_data_t  [NumClusters-1:0] snp_data_i,
     input  logic                         snp_done_valid_i,
     input  snp_done_t                    snp_done_i,
+    input  logic       [NumClusters-1:0] snoop_sent_i,
+    input  logic                         snoop_timeout_valid_i,
+    input  snoop_log_t                   snoop_log_i,
+
+    // AXI4 slave ports
+    input  logic    [num_io_ports(Build)-1:0] io_aw_valid_i,
+    output logic    [num_io_ports(Build)-1:0] io_aw_ready_o,
+    input  axi_ax_t [num_io_ports(Build)-1:0] io_aw_i,
+    input  logic    [num_io_ports(Build)-1:0] io_w_valid_i,
+    output logic    [num_io_ports(Build)-1:0] io_w_ready_o,
+    input  axi_w_t  [num_io_ports(Build)-1:0] io_w_i,
+    output logic    [num_io_ports(Build)-1:0] io_b_valid_o,
+    input  logic    [num_io_ports(Build)-1:0] io_b_ready_i,
+    output axi_b_t  [num_io_ports(Build)-1:0] io_b_o,
+    input  logic    [num_io_ports(Build)-1:0] io_ar_valid_i,
+    output logic    [num_io_ports(Build)-1:0] io_ar_ready_o,
+    input  axi_ax_t [num_io_ports(Build)-1:0] io_ar_i,
+    output logic    [num_io_ports(Build)-1:0] io_r_valid_o,
+    input  logic    [num_io_ports(Build)-1:0] io_r_ready_i,
+    output axi_r_t  [num_io_ports(Build)-1:0] io_r_o,
 
     // AXI4 master to the DRAM controller
     output logic     dram_aw_valid_o,
@@ -74,49 +88,297 @@ module slh_home_core
     output logic     dram_r_ready_o,
     input  dram_r_t  dram_r_i,
 
-    // Maintenance engine: register window and admission of requester 8
-    input  logic     maint_reg_valid_i,
-    input  reg_req_t maint_reg_i,
-    output reg_rsp_t maint_reg_o,
-    output logic     maint_adm_valid_o,
-    output adm_req_t maint_adm_req_o,
-    input  logic     maint_adm_pop_i,
+    // APB4
+    input  logic                    apb_psel_i,
+    input  logic                    apb_penable_i,
+    input  logic                    apb_pwrite_i,
+    input  logic [ApbAddrWidth-1:0] apb_paddr_i,
+    input  logic [ApbDataWidth-1:0] apb_pwdata_i,
+    input  logic [             3:0] apb_pstrb_i,
+    input  logic [             2:0] apb_pprot_i,
+    output logic [ApbDataWidth-1:0] apb_prdata_o,
+    output logic                    apb_pready_o,
+    output logic                    apb_pslverr_o,
 
-    // Status events
-    output logic compack_miss_o,
-    output logic dram_write_error_o,
-    output logic dram_read_error_o,
-    output logic maint_done_o,
-    output logic maint_error_o,
-
-    // Monitor and log sources
-    output entry_mask_t                  txn_done_o,
-    output requester_t  [NumEntries-1:0] txn_requester_o,
-    output stamp_t      [NumEntries-1:0] txn_eligible_o,
-    output stamp_t                       txn_finish_o,
-    output logic                         filter_hit_o,
-    output logic                         back_inval_o,
-    output compack_log_t                 compack_log_o,
-    output dram_log_t                    dram_write_log_o,
-    output dram_log_t                    dram_read_log_o
+    output logic irq_o
 );
 
+  localparam int unsigned NumIoPorts = num_io_ports(Build);
+  localparam int unsigned FirstIoRequester = first_io_requester(Build);
   localparam int unsigned VictimDepth = 4;
+
+  // Reset
+  // The register block, the maintenance engine and the cluster adapters of the
+  // top take rst_ni as it comes, because the APB master and the clusters may
+  // start a transfer or grant a credit in the first cycle after reset, two
+  // cycles before the synchronized reset releases the rest of the block. The
+  // release of rst_ni is synchronous to clk_i, as the interface reset of every
+  // port requires.
+  logic rst_n;
+
+  slh_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  assign rst_no = rst_n;
+
+  // Registers
+  cfg_t                           cfg;
+  slot_table_t                    shadow_table;
+  slot_table_t                    active_table;
+  logic                           swap_pending;
+  logic                           swap_done;
+  slot_index_t                    slot;
+  logic                           frame_parity;
+  logic                           compack_miss;
+  logic                           dram_write_error;
+  logic                           dram_read_error;
+
+  // Monitor and log sources
+  entry_mask_t                    txn_done;
+  requester_t   [ NumEntries-1:0] txn_requester;
+  stamp_t       [ NumEntries-1:0] txn_eligible;
+  stamp_t                         txn_finish;
+  logic                           filter_hit;
+  logic                           back_inval;
+  logic                           slot_spare;
+  logic                           slot_reclaimed;
+  compack_log_t                   compack_log;
+  dram_log_t                      dram_write_log;
+  dram_log_t                      dram_read_log;
+
+  // Maintenance window
+  logic                           maint_reg_valid;
+  reg_req_t                       maint_reg;
+  reg_rsp_t                       maint_reg_rsp;
+  logic                           maint_done;
+  logic                           maint_error;
+
+  // Time-critical admission controls
+  tc_limit_t    [NumClusters-1:0] tc_limit;
+  region_mask_t                   region_busy;
+
+  slh_regs #(
+      .Build        (Build),
+      .SlcKib       (SlcKib),
+      .FilterEntries(FilterEntries)
+  ) u_regs (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .apb_psel_i        (apb_psel_i),
+      .apb_penable_i     (apb_penable_i),
+      .apb_pwrite_i      (apb_pwrite_i),
+      .apb_paddr_i       (apb_paddr_i),
+      .apb_pwdata_i      (apb_pwdata_i),
+      .apb_pstrb_i       (apb_pstrb_i),
+      .apb_pprot_i       (apb_pprot_i),
+      .apb_prdata_o      (apb_prdata_o),
+      .apb_pready_o      (apb_pready_o),
+      .apb_pslverr_o     (apb_pslverr_o),
+      .irq_o             (irq_o),
+      .cfg_o             (cfg),
+      .shadow_table_o    (shadow_table),
+      .swap_pending_o    (swap_pending),
+      .swap_done_i       (swap_done),
+      .active_table_i    (active_table),
+      .slot_i            (slot),
+      .frame_parity_i    (frame_parity),
+      .init_done_i       (init_done_o),
+      .tc_limit_o        (tc_limit),
+      .region_busy_i     (region_busy),
+      .snoop_timeout_i   (snoop_timeout_valid_i),
+      .compack_timeout_i (compack_miss),
+      .dram_write_error_i(dram_write_error),
+      .dram_read_error_i (dram_read_error),
+      .maint_reg_valid_o (maint_reg_valid),
+      .maint_reg_o       (maint_reg),
+      .maint_reg_i       (maint_reg_rsp),
+      .maint_done_i      (maint_done),
+      .maint_error_i     (maint_error),
+      .txn_finish_i      (txn_finish),
+      .txn_done_i        (txn_done),
+      .txn_requester_i   (txn_requester),
+      .txn_eligible_i    (txn_eligible),
+      .filter_hit_i      (filter_hit),
+      .snoop_sent_i      (snoop_sent_i),
+      .back_inval_i      (back_inval),
+      .slot_reclaimed_i  (slot_reclaimed),
+      .slot_spare_i      (slot_spare),
+      .snoop_log_i       (snoop_log_i),
+      .compack_log_i     (compack_log),
+      .dram_write_log_i  (dram_write_log),
+      .dram_read_log_i   (dram_read_log)
+  );
+
+  assign snoop_timeout_o = cfg.snoop_timeout;
+
+  // Requester signals, indexed by requester number
+  logic       [NumRequesters-1:0] adm_valid;
+  adm_req_t   [NumRequesters-1:0] adm_req;
+  logic       [NumRequesters-1:0] adm_pop;
+  logic       [NumRequesters-1:0] port_rsp_valid;
+  home_rsp_t  [NumRequesters-1:0] port_rsp;
+  logic       [NumRequesters-1:0] port_dat_valid;
+  home_dat_t  [NumRequesters-1:0] port_dat;
+  logic       [NumRequesters-1:0] buf_read;
+  buf_index_t [NumRequesters-1:0] buf_index;
+  line_t      [NumRequesters-1:0] buf_data;
+  line_strb_t [NumRequesters-1:0] buf_strb;
+  logic       [NumRequesters-1:0] buf_superseded;
+  logic       [NumRequesters-1:0] compack_valid;
+  txn_id_t    [NumRequesters-1:0] compack_txn_id;
+
+  // Cluster requesters
+  // The hn build numbers the clusters ahead of its AXI ports. The pool build
+  // gives those numbers to its own AXI ports.
+  if (Build == BuildHn) begin : gen_clusters
+    assign adm_valid[NumClusters-1:0]      = cluster_adm_valid_i;
+    assign adm_req[NumClusters-1:0]        = cluster_adm_req_i;
+    assign buf_data[NumClusters-1:0]       = cluster_buf_data_i;
+    assign buf_strb[NumClusters-1:0]       = cluster_buf_strb_i;
+    assign buf_superseded[NumClusters-1:0] = cluster_buf_superseded_i;
+    assign compack_valid[NumClusters-1:0]  = cluster_compack_valid_i;
+    assign compack_txn_id[NumClusters-1:0] = cluster_compack_txn_id_i;
+
+    assign cluster_adm_pop_o               = adm_pop[NumClusters-1:0];
+    assign cluster_port_rsp_valid_o        = port_rsp_valid[NumClusters-1:0];
+    assign cluster_port_rsp_o              = port_rsp[NumClusters-1:0];
+    assign cluster_port_dat_valid_o        = port_dat_valid[NumClusters-1:0];
+    assign cluster_port_dat_o              = port_dat[NumClusters-1:0];
+    assign cluster_buf_read_o              = buf_read[NumClusters-1:0];
+    assign cluster_buf_index_o             = buf_index[NumClusters-1:0];
+  end else begin : gen_no_clusters
+    assign cluster_adm_pop_o        = '0;
+    assign cluster_port_rsp_valid_o = '0;
+    assign cluster_port_rsp_o       = '0;
+    assign cluster_port_dat_valid_o = '0;
+    assign cluster_port_dat_o       = '0;
+    assign cluster_buf_read_o       = '0;
+    assign cluster_buf_index_o      = '0;
+  end
+
+  // IO ports
+  for (genvar p = 0; p < NumIoPorts; p++) begin : gen_io
+    localparam int unsigned Requester = FirstIoRequester + p;
+
+    slh_io_port #(
+        .Build    (Build),
+        .Requester(Requester)
+    ) u_io_port (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .init_done_i     (init_done_o),
+        .aw_valid_i      (io_aw_valid_i[p]),
+        .aw_ready_o      (io_aw_ready_o[p]),
+        .aw_i            (io_aw_i[p]),
+        .w_valid_i       (io_w_valid_i[p]),
+        .w_ready_o       (io_w_ready_o[p]),
+        .w_i             (io_w_i[p]),
+        .b_valid_o       (io_b_valid_o[p]),
+        .b_ready_i       (io_b_ready_i[p]),
+        .b_o             (io_b_o[p]),
+        .ar_valid_i      (io_ar_valid_i[p]),
+        .ar_ready_o      (io_ar_ready_o[p]),
+        .ar_i            (io_ar_i[p]),
+        .r_valid_o       (io_r_valid_o[p]),
+        .r_ready_i       (io_r_ready_i[p]),
+        .r_o             (io_r_o[p]),
+        .adm_valid_o     (adm_valid[Requester]),
+        .adm_req_o       (adm_req[Requester]),
+        .adm_pop_i       (adm_pop[Requester]),
+        .port_rsp_valid_i(port_rsp_valid[Requester]),
+        .port_rsp_i      (port_rsp[Requester]),
+        .port_dat_valid_i(port_dat_valid[Requester]),
+        .port_dat_i      (port_dat[Requester]),
+        .buf_read_i      (buf_read[Requester]),
+        .buf_index_i     (buf_index[Requester]),
+        .buf_data_o      (buf_data[Requester]),
+        .buf_strb_o      (buf_strb[Requester]),
+        .buf_superseded_o(buf_superseded[Requester])
+    );
+
+    // AXI masters send no CompAck
+    assign compack_valid[Requester]  = 1'b0;
+    assign compack_txn_id[Requester] = '0;
+  end
+
+  // Maintenance requester
+  // The engine below offers requester 8's head. It has no write data and sends
+  // no CompAck.
+  assign buf_data[MaintRequester]       = '0;
+  assign buf_strb[MaintRequester]       = '0;
+  assign buf_superseded[MaintRequester] = 1'b0;
+  assign compack_valid[MaintRequester]  = 1'b0;
+  assign compack_txn_id[MaintRequester] = '0;
+
+  // Admission
+  entry_mask_t                      entry_busy;
+  logic                             alloc_valid;
+  entry_t                           alloc_entry;
+  logic                             sched_valid;
+  adm_t                             sched;
+  stamp_t                           now;
+
+  // Region lookup of the heads
+  logic         [NumRequesters-1:0] head_known;
+  region_attr_t [NumRequesters-1:0] head_region;
+
+  slh_region u_region (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .head_valid_i (adm_valid),
+      .head_req_i   (adm_req),
+      .head_pop_i   (adm_pop),
+      .regions_i    (cfg.regions),
+      .head_known_o (head_known),
+      .head_region_o(head_region)
+  );
+
+  slh_tdma #(
+      .Build(Build)
+  ) u_tdma (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .adm_valid_i     (adm_valid),
+      .adm_req_i       (adm_req),
+      .adm_pop_o       (adm_pop),
+      .head_known_i    (head_known),
+      .head_region_i   (head_region),
+      .tc_limit_i      (tc_limit),
+      .entry_busy_i    (entry_busy),
+      .alloc_valid_o   (alloc_valid),
+      .alloc_entry_o   (alloc_entry),
+      .sched_valid_o   (sched_valid),
+      .sched_o         (sched),
+      .region_busy_o   (region_busy),
+      .shadow_table_i  (shadow_table),
+      .swap_pending_i  (swap_pending),
+      .swap_done_o     (swap_done),
+      .active_table_o  (active_table),
+      .slot_o          (slot),
+      .frame_parity_o  (frame_parity),
+      .now_o           (now),
+      .slot_spare_o    (slot_spare),
+      .slot_reclaimed_o(slot_reclaimed)
+  );
+
 
   // The monitors count snoops at the cluster channels, where a quarantined
   // target gets none, so the tracker's count of round targets has no reader.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [           2:0] snoops_sent;
+  logic            [2:0] snoops_sent;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Requesters that reach a time-critical region, for the term checks
-  requester_mask_t              urgent_hosts;
+  requester_mask_t       urgent_hosts;
 
   always_comb begin
     urgent_hosts = '0;
     for (int i = 0; i < NumRegions; i++) begin
-      if (regions_i[i].enable && regions_i[i].time_critical) begin
-        urgent_hosts |= regions_i[i].host_mask;
+      if (cfg.regions[i].enable && cfg.regions[i].time_critical) begin
+        urgent_hosts |= cfg.regions[i].host_mask;
       end
     end
   end
@@ -159,74 +421,74 @@ module slh_home_core
       .SlcKib       (SlcKib),
       .FilterEntries(FilterEntries)
   ) u_tracker (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .snoop_timeout_i    (snoop_timeout_i),
-      .compack_timeout_i  (compack_timeout_i),
-      .urgent_hosts_i     (urgent_hosts),
-      .now_i              (now_i),
-      .alloc_valid_i      (alloc_valid_i),
-      .alloc_entry_i      (alloc_entry_i),
-      .adm_valid_i        (sched_valid_i),
-      .adm_i              (sched_i),
-      .entry_busy_o       (entry_busy_o),
-      .port_rsp_valid_o   (port_rsp_valid_o),
-      .port_rsp_o         (port_rsp_o),
-      .port_dat_valid_o   (port_dat_valid_o),
-      .port_dat_o         (port_dat_o),
-      .buf_read_o         (buf_read_o),
-      .buf_index_o        (buf_index_o),
-      .buf_data_i         (buf_data_i),
-      .buf_strb_i         (buf_strb_i),
-      .buf_superseded_i   (buf_superseded_i),
-      .compack_valid_i    (compack_valid_i),
-      .compack_txn_id_i   (compack_txn_id_i),
-      .round_valid_o      (round_valid_o),
-      .round_o            (round_o),
-      .snp_data_valid_i   (snp_data_valid_i),
-      .snp_data_i         (snp_data_i),
-      .snp_done_valid_i   (snp_done_valid_i),
-      .snp_done_i         (snp_done_i),
-      .lookup_req_valid_o (lookup_req_valid),
-      .lookup_req_o       (lookup_req),
-      .lookup_req_ready_i (lookup_req_ready),
-      .lookup_rsp_valid_i (lookup_rsp_valid),
-      .lookup_rsp_i       (lookup_rsp),
-      .pin_valid_o        (pin_valid),
-      .pin_line_o         (pin_line),
-      .pin_way_o          (pin_way),
-      .bi_pin_valid_o     (bi_pin_valid),
-      .bi_pin_line_o      (bi_pin_line),
-      .bi_pin_way_o       (bi_pin_way),
-      .waiting_o          (waiting),
-      .entry_line_o       (entry_line),
-      .slc_req_valid_o    (slc_req_valid),
-      .slc_req_o          (slc_req),
-      .slc_req_ready_i    (slc_req_ready),
-      .slc_rsp_valid_i    (slc_rsp_valid),
-      .slc_rsp_i          (slc_rsp),
-      .mem_rd_valid_o     (mem_rd_valid),
-      .mem_rd_o           (mem_rd),
-      .mem_rd_data_valid_i(mem_rd_data_valid),
-      .mem_rd_data_i      (mem_rd_data),
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .snoop_timeout_i       (cfg.snoop_timeout),
+      .compack_timeout_i     (cfg.compack_timeout),
+      .urgent_hosts_i        (urgent_hosts),
+      .now_i                 (now),
+      .alloc_valid_i         (alloc_valid),
+      .alloc_entry_i         (alloc_entry),
+      .adm_valid_i           (sched_valid),
+      .adm_i                 (sched),
+      .entry_busy_o          (entry_busy),
+      .port_rsp_valid_o      (port_rsp_valid),
+      .port_rsp_o            (port_rsp),
+      .port_dat_valid_o      (port_dat_valid),
+      .port_dat_o            (port_dat),
+      .buf_read_o            (buf_read),
+      .buf_index_o           (buf_index),
+      .buf_data_i            (buf_data),
+      .buf_strb_i            (buf_strb),
+      .buf_superseded_i      (buf_superseded),
+      .compack_valid_i       (compack_valid),
+      .compack_txn_id_i      (compack_txn_id),
+      .round_valid_o         (round_valid_o),
+      .round_o               (round_o),
+      .snp_data_valid_i      (snp_data_valid_i),
+      .snp_data_i            (snp_data_i),
+      .snp_done_valid_i      (snp_done_valid_i),
+      .snp_done_i            (snp_done_i),
+      .lookup_req_valid_o    (lookup_req_valid),
+      .lookup_req_o          (lookup_req),
+      .lookup_req_ready_i    (lookup_req_ready),
+      .lookup_rsp_valid_i    (lookup_rsp_valid),
+      .lookup_rsp_i          (lookup_rsp),
+      .pin_valid_o           (pin_valid),
+      .pin_line_o            (pin_line),
+      .pin_way_o             (pin_way),
+      .bi_pin_valid_o        (bi_pin_valid),
+      .bi_pin_line_o         (bi_pin_line),
+      .bi_pin_way_o          (bi_pin_way),
+      .waiting_o             (waiting),
+      .entry_line_o          (entry_line),
+      .slc_req_valid_o       (slc_req_valid),
+      .slc_req_o             (slc_req),
+      .slc_req_ready_i       (slc_req_ready),
+      .slc_rsp_valid_i       (slc_rsp_valid),
+      .slc_rsp_i             (slc_rsp),
+      .mem_rd_valid_o        (mem_rd_valid),
+      .mem_rd_o              (mem_rd),
+      .mem_rd_data_valid_i   (mem_rd_data_valid),
+      .mem_rd_data_i         (mem_rd_data),
       .mem_queue_line_valid_i(mem_queue_line_valid),
-      .mem_queue_line_i   (mem_queue_line),
-      .mem_wr_valid_o     (mem_wr_valid),
-      .mem_wr_o           (mem_wr),
-      .mem_wr_ready_i     (mem_wr_ready),
-      .mem_wr_done_valid_i(mem_wr_done_valid),
-      .mem_wr_done_i      (mem_wr_done),
-      .victim_valid_i     (victim_valid),
-      .victim_ready_i     (victim_ready),
-      .txn_done_o         (txn_done_o),
-      .txn_requester_o    (txn_requester_o),
-      .txn_eligible_o     (txn_eligible_o),
-      .txn_finish_o       (txn_finish_o),
-      .filter_hit_o       (filter_hit_o),
-      .snoops_sent_o      (snoops_sent),
-      .back_inval_o       (back_inval_o),
-      .compack_miss_o     (compack_miss_o),
-      .compack_log_o      (compack_log_o)
+      .mem_queue_line_i      (mem_queue_line),
+      .mem_wr_valid_o        (mem_wr_valid),
+      .mem_wr_o              (mem_wr),
+      .mem_wr_ready_i        (mem_wr_ready),
+      .mem_wr_done_valid_i   (mem_wr_done_valid),
+      .mem_wr_done_i         (mem_wr_done),
+      .victim_valid_i        (victim_valid),
+      .victim_ready_i        (victim_ready),
+      .txn_done_o            (txn_done),
+      .txn_requester_o       (txn_requester),
+      .txn_eligible_o        (txn_eligible),
+      .txn_finish_o          (txn_finish),
+      .filter_hit_o          (filter_hit),
+      .snoops_sent_o         (snoops_sent),
+      .back_inval_o          (back_inval),
+      .compack_miss_o        (compack_miss),
+      .compack_log_o         (compack_log)
   );
 
   // Lookup pipeline, with the maintenance engine's tag walk
@@ -244,7 +506,7 @@ module slh_home_core
       .FilterEntries(FilterEntries)
   ) u_lookup (
       .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
+      .rst_ni        (rst_n),
       .req_valid_i   (lookup_req_valid),
       .req_i         (lookup_req),
       .req_ready_o   (lookup_req_ready),
@@ -258,7 +520,7 @@ module slh_home_core
       .bi_pin_way_i  (bi_pin_way),
       .waiting_i     (waiting),
       .entry_line_i  (entry_line),
-      .locked_ways_i (locked_ways_i),
+      .locked_ways_i (cfg.locked_ways),
       .walk_req_i    (walk_req),
       .walk_set_i    (walk_set),
       .walk_ready_o  (walk_ready),
@@ -278,7 +540,7 @@ module slh_home_core
       .VictimDepth(VictimDepth)
   ) u_slc_data (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_n),
       .req_valid_i        (slc_req_valid),
       .req_i              (slc_req),
       .req_ready_o        (slc_req_ready),
@@ -297,7 +559,7 @@ module slh_home_core
       .VictimDepth(VictimDepth)
   ) u_mem_port (
       .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
+      .rst_ni             (rst_n),
       .rd_valid_i         (mem_rd_valid),
       .rd_i               (mem_rd),
       .rd_data_valid_o    (mem_rd_data_valid),
@@ -329,12 +591,12 @@ module slh_home_core
       .dram_r_valid_i     (dram_r_valid_i),
       .dram_r_ready_o     (dram_r_ready_o),
       .dram_r_i           (dram_r_i),
-      .write_error_o      (dram_write_error_o),
-      .write_error_line_o (dram_write_log_o.line),
-      .write_error_resp_o (dram_write_log_o.resp),
-      .read_error_o       (dram_read_error_o),
-      .read_error_line_o  (dram_read_log_o.line),
-      .read_error_resp_o  (dram_read_log_o.resp)
+      .write_error_o      (dram_write_error),
+      .write_error_line_o (dram_write_log.line),
+      .write_error_resp_o (dram_write_log.resp),
+      .read_error_o       (dram_read_error),
+      .read_error_line_o  (dram_read_log.line),
+      .read_error_resp_o  (dram_read_log.resp)
   );
 
   // Maintenance engine
@@ -343,26 +605,26 @@ module slh_home_core
   logic maint_write_done;
 
   assign maint_write_done = mem_wr_done_valid &&
-      (txn_requester_o[mem_wr_done.entry] == requester_t'(MaintRequester));
+      (txn_requester[mem_wr_done.entry] == requester_t'(MaintRequester));
 
   slh_maint #(
       .Build (Build),
       .SlcKib(SlcKib)
   ) u_maint (
       .clk_i             (clk_i),
-      .rst_ni            (maint_rst_ni),
-      .reg_valid_i       (maint_reg_valid_i),
-      .reg_i             (maint_reg_i),
-      .reg_o             (maint_reg_o),
-      .done_o            (maint_done_o),
-      .error_o           (maint_error_o),
-      .regions_i         (regions_i),
+      .rst_ni            (rst_ni),
+      .reg_valid_i       (maint_reg_valid),
+      .reg_i             (maint_reg),
+      .reg_o             (maint_reg_rsp),
+      .done_o            (maint_done),
+      .error_o           (maint_error),
+      .regions_i         (cfg.regions),
       .init_done_i       (init_done_o),
-      .adm_valid_o       (maint_adm_valid_o),
-      .adm_req_o         (maint_adm_req_o),
-      .adm_pop_i         (maint_adm_pop_i),
-      .rsp_valid_i       (port_rsp_valid_o[MaintRequester]),
-      .rsp_i             (port_rsp_o[MaintRequester]),
+      .adm_valid_o       (adm_valid[MaintRequester]),
+      .adm_req_o         (adm_req[MaintRequester]),
+      .adm_pop_i         (adm_pop[MaintRequester]),
+      .rsp_valid_i       (port_rsp_valid[MaintRequester]),
+      .rsp_i             (port_rsp[MaintRequester]),
       .write_done_valid_i(maint_write_done),
       .write_done_line_i (mem_wr_done.line),
       .write_done_err_i  (mem_wr_done.err),
@@ -374,8 +636,9 @@ module slh_home_core
   );
 
   // Checks
-  `SLH_ASSERT(nothing_admitted_before_init, !init_done_o |-> !alloc_valid_i, clk_i, rst_ni)
+  `SLH_ASSERT(nothing_admitted_before_init, !init_done_o |-> !alloc_valid, clk_i, rst_n)
   `SLH_ASSERT(maintenance_gets_no_data,
-              !port_dat_valid_o[MaintRequester] && !buf_read_o[MaintRequester], clk_i, rst_ni)
+              !port_dat_valid[MaintRequester] && !buf_read[MaintRequester], clk_i, rst_n)
+  `SLH_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_n)
 
 endmodule

@@ -61,327 +61,101 @@ module slh_pool_top
 
   localparam build_e Build = BuildPool;
 
-  // Reset
-  // The register block takes rst_ni as it comes, because the APB master may
-  // start a transfer in the first cycle after reset, two cycles before the
-  // synchronized reset releases the rest of the block. The release of rst_ni is
-  // synchronous to clk_i, as the interface reset of every port requires.
-  logic rst_n;
+  logic                         rst_n;
 
-  slh_rst_sync u_rst_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .rst_no(rst_n)
-  );
-
-  // Registers
+  // No cluster requesters and no snoop engine
+  // The tracker never starts a snoop round in this build (checked below), so
+  // the core's outputs toward the cluster side have no reader.
   /* verilator lint_off UNUSEDSIGNAL */
-  // The snoop timeout in cfg has no reader without a snoop engine.
-  cfg_t        cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
-  slot_table_t shadow_table;
-  slot_table_t active_table;
-  logic        swap_pending;
-  logic        swap_done;
-  slot_index_t slot;
-  logic        frame_parity;
-  logic        init_done;
-  logic        snoop_timeout_event;
-  logic        compack_miss;
-  logic        dram_write_error;
-  logic        dram_read_error;
-
-  // Monitor and log sources
-  entry_mask_t                  txn_done;
-  requester_t  [NumEntries-1:0] txn_requester;
-  stamp_t      [NumEntries-1:0] txn_eligible;
-  stamp_t                       txn_finish;
-  logic                         filter_hit;
-  logic                         back_inval;
-  logic                         slot_spare;
-  logic                         slot_reclaimed;
-  snoop_log_t                   snoop_log;
-  compack_log_t                 compack_log;
-  dram_log_t                    dram_write_log;
-  dram_log_t                    dram_read_log;
-
-  // Maintenance window
-  logic        maint_reg_valid;
-  reg_req_t    maint_reg;
-  reg_rsp_t    maint_reg_rsp;
-  logic        maint_done;
-  logic        maint_error;
-
-  // Time-critical admission controls
-  tc_limit_t    [NumClusters-1:0] tc_limit;
-  region_mask_t                   region_busy;
-
-  slh_regs #(
-      .Build (Build),
-      .SlcKib(SlcKib)
-  ) u_regs (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .apb_psel_i        (apb_psel_i),
-      .apb_penable_i     (apb_penable_i),
-      .apb_pwrite_i      (apb_pwrite_i),
-      .apb_paddr_i       (apb_paddr_i),
-      .apb_pwdata_i      (apb_pwdata_i),
-      .apb_pstrb_i       (apb_pstrb_i),
-      .apb_pprot_i       (apb_pprot_i),
-      .apb_prdata_o      (apb_prdata_o),
-      .apb_pready_o      (apb_pready_o),
-      .apb_pslverr_o     (apb_pslverr_o),
-      .irq_o             (irq_o),
-      .cfg_o             (cfg),
-      .shadow_table_o    (shadow_table),
-      .swap_pending_o    (swap_pending),
-      .swap_done_i       (swap_done),
-      .active_table_i    (active_table),
-      .slot_i            (slot),
-      .frame_parity_i    (frame_parity),
-      .init_done_i       (init_done),
-      .tc_limit_o        (tc_limit),
-      .region_busy_i     (region_busy),
-      .snoop_timeout_i   (snoop_timeout_event),
-      .compack_timeout_i (compack_miss),
-      .dram_write_error_i(dram_write_error),
-      .dram_read_error_i (dram_read_error),
-      .maint_reg_valid_o (maint_reg_valid),
-      .maint_reg_o       (maint_reg),
-      .maint_reg_i       (maint_reg_rsp),
-      .maint_done_i      (maint_done),
-      .maint_error_i     (maint_error),
-      .txn_finish_i      (txn_finish),
-      .txn_done_i        (txn_done),
-      .txn_requester_i   (txn_requester),
-      .txn_eligible_i    (txn_eligible),
-      .filter_hit_i      (filter_hit),
-      .snoop_sent_i      ('0),
-      .back_inval_i      (back_inval),
-      .slot_reclaimed_i  (slot_reclaimed),
-      .slot_spare_i      (slot_spare),
-      .snoop_log_i       (snoop_log),
-      .compack_log_i     (compack_log),
-      .dram_write_log_i  (dram_write_log),
-      .dram_read_log_i   (dram_read_log)
-  );
-
-  // Requester signals, indexed by requester number
-  logic       [NumRequesters-1:0] adm_valid;
-  adm_req_t   [NumRequesters-1:0] adm_req;
-  logic       [NumRequesters-1:0] adm_pop;
-  logic       [NumRequesters-1:0] port_rsp_valid;
-  home_rsp_t  [NumRequesters-1:0] port_rsp;
-  logic       [NumRequesters-1:0] port_dat_valid;
-  home_dat_t  [NumRequesters-1:0] port_dat;
-  logic       [NumRequesters-1:0] buf_read;
-  buf_index_t [NumRequesters-1:0] buf_index;
-  line_t      [NumRequesters-1:0] buf_data;
-  line_strb_t [NumRequesters-1:0] buf_strb;
-  logic       [NumRequesters-1:0] buf_superseded;
-  logic       [NumRequesters-1:0] compack_valid;
-  txn_id_t    [NumRequesters-1:0] compack_txn_id;
-
-  // IO ports
-  for (genvar p = 0; p < NumPoolIoPorts; p++) begin : gen_io
-    localparam int unsigned Requester = first_io_requester(Build) + p;
-
-    slh_io_port #(
-        .Build    (Build),
-        .Requester(Requester)
-    ) u_io_port (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_n),
-        .init_done_i     (init_done),
-        .aw_valid_i      (io_aw_valid_i[p]),
-        .aw_ready_o      (io_aw_ready_o[p]),
-        .aw_i            (io_aw_i[p]),
-        .w_valid_i       (io_w_valid_i[p]),
-        .w_ready_o       (io_w_ready_o[p]),
-        .w_i             (io_w_i[p]),
-        .b_valid_o       (io_b_valid_o[p]),
-        .b_ready_i       (io_b_ready_i[p]),
-        .b_o             (io_b_o[p]),
-        .ar_valid_i      (io_ar_valid_i[p]),
-        .ar_ready_o      (io_ar_ready_o[p]),
-        .ar_i            (io_ar_i[p]),
-        .r_valid_o       (io_r_valid_o[p]),
-        .r_ready_i       (io_r_ready_i[p]),
-        .r_o             (io_r_o[p]),
-        .adm_valid_o     (adm_valid[Requester]),
-        .adm_req_o       (adm_req[Requester]),
-        .adm_pop_i       (adm_pop[Requester]),
-        .port_rsp_valid_i(port_rsp_valid[Requester]),
-        .port_rsp_i      (port_rsp[Requester]),
-        .port_dat_valid_i(port_dat_valid[Requester]),
-        .port_dat_i      (port_dat[Requester]),
-        .buf_read_i      (buf_read[Requester]),
-        .buf_index_i     (buf_index[Requester]),
-        .buf_data_o      (buf_data[Requester]),
-        .buf_strb_o      (buf_strb[Requester]),
-        .buf_superseded_o(buf_superseded[Requester])
-    );
-
-    // AXI masters send no CompAck
-    assign compack_valid[Requester]  = 1'b0;
-    assign compack_txn_id[Requester] = '0;
-  end
-
-  // Maintenance requester
-  // The engine inside the back end offers requester 8's head. It has no write
-  // data and sends no CompAck.
-  assign buf_data[MaintRequester]       = '0;
-  assign buf_strb[MaintRequester]       = '0;
-  assign buf_superseded[MaintRequester] = 1'b0;
-  assign compack_valid[MaintRequester]  = 1'b0;
-  assign compack_txn_id[MaintRequester] = '0;
-
-  // Admission
-  entry_mask_t                      entry_busy;
-  logic                             alloc_valid;
-  entry_t                           alloc_entry;
-  logic                             sched_valid;
-  adm_t                             sched;
-  stamp_t                           now;
-
-  // Region lookup of the heads
-  logic         [NumRequesters-1:0] head_known;
-  region_attr_t [NumRequesters-1:0] head_region;
-
-  slh_region u_region (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .head_valid_i (adm_valid),
-      .head_req_i   (adm_req),
-      .head_pop_i   (adm_pop),
-      .regions_i    (cfg.regions),
-      .head_known_o (head_known),
-      .head_region_o(head_region)
-  );
-
-  slh_tdma #(
-      .Build(Build)
-  ) u_tdma (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .adm_valid_i     (adm_valid),
-      .adm_req_i       (adm_req),
-      .adm_pop_o       (adm_pop),
-      .head_known_i    (head_known),
-      .head_region_i   (head_region),
-      .tc_limit_i      (tc_limit),
-      .entry_busy_i    (entry_busy),
-      .alloc_valid_o   (alloc_valid),
-      .alloc_entry_o   (alloc_entry),
-      .sched_valid_o   (sched_valid),
-      .sched_o         (sched),
-      .region_busy_o   (region_busy),
-      .shadow_table_i  (shadow_table),
-      .swap_pending_i  (swap_pending),
-      .swap_done_o     (swap_done),
-      .active_table_o  (active_table),
-      .slot_o          (slot),
-      .frame_parity_o  (frame_parity),
-      .now_o           (now),
-      .slot_spare_o    (slot_spare),
-      .slot_reclaimed_o(slot_reclaimed)
-  );
-
-  // Back end
-  // The pool build has no snoop engine, so the tracker never starts a round
-  // (checked below) and the round payload has no reader.
-  logic                         round_valid;
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [NumClusters-1:0] cluster_adm_pop;
+  logic       [NumClusters-1:0] cluster_port_rsp_valid;
+  home_rsp_t  [NumClusters-1:0] cluster_port_rsp;
+  logic       [NumClusters-1:0] cluster_port_dat_valid;
+  home_dat_t  [NumClusters-1:0] cluster_port_dat;
+  logic       [NumClusters-1:0] cluster_buf_read;
+  buf_index_t [NumClusters-1:0] cluster_buf_index;
+  logic                         init_done;
+  logic       [            7:0] snoop_timeout;
   snp_round_t                   round;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [NumClusters-1:0] snp_data_valid;
-  snp_data_t  [NumClusters-1:0] snp_data;
-  logic                         snp_done_valid;
-  snp_done_t                    snp_done;
+  logic                         round_valid;
 
   slh_home_core #(
       .Build (Build),
       .SlcKib(SlcKib)
   ) u_core (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .maint_rst_ni      (rst_ni),
-      .regions_i         (cfg.regions),
-      .locked_ways_i     (cfg.locked_ways),
-      .snoop_timeout_i   (cfg.snoop_timeout),
-      .compack_timeout_i (cfg.compack_timeout),
-      .now_i             (now),
-      .alloc_valid_i     (alloc_valid),
-      .alloc_entry_i     (alloc_entry),
-      .sched_valid_i     (sched_valid),
-      .sched_i           (sched),
-      .entry_busy_o      (entry_busy),
-      .init_done_o       (init_done),
-      .port_rsp_valid_o  (port_rsp_valid),
-      .port_rsp_o        (port_rsp),
-      .port_dat_valid_o  (port_dat_valid),
-      .port_dat_o        (port_dat),
-      .buf_read_o        (buf_read),
-      .buf_index_o       (buf_index),
-      .buf_data_i        (buf_data),
-      .buf_strb_i        (buf_strb),
-      .buf_superseded_i  (buf_superseded),
-      .compack_valid_i   (compack_valid),
-      .compack_txn_id_i  (compack_txn_id),
-      .round_valid_o     (round_valid),
-      .round_o           (round),
-      .snp_data_valid_i  (snp_data_valid),
-      .snp_data_i        (snp_data),
-      .snp_done_valid_i  (snp_done_valid),
-      .snp_done_i        (snp_done),
-      .dram_aw_valid_o   (dram_aw_valid_o),
-      .dram_aw_ready_i   (dram_aw_ready_i),
-      .dram_aw_o         (dram_aw_o),
-      .dram_w_valid_o    (dram_w_valid_o),
-      .dram_w_ready_i    (dram_w_ready_i),
-      .dram_w_o          (dram_w_o),
-      .dram_b_valid_i    (dram_b_valid_i),
-      .dram_b_ready_o    (dram_b_ready_o),
-      .dram_b_i          (dram_b_i),
-      .dram_ar_valid_o   (dram_ar_valid_o),
-      .dram_ar_ready_i   (dram_ar_ready_i),
-      .dram_ar_o         (dram_ar_o),
-      .dram_r_valid_i    (dram_r_valid_i),
-      .dram_r_ready_o    (dram_r_ready_o),
-      .dram_r_i          (dram_r_i),
-      .maint_reg_valid_i (maint_reg_valid),
-      .maint_reg_i       (maint_reg),
-      .maint_reg_o       (maint_reg_rsp),
-      .maint_adm_valid_o (adm_valid[MaintRequester]),
-      .maint_adm_req_o   (adm_req[MaintRequester]),
-      .maint_adm_pop_i   (adm_pop[MaintRequester]),
-      .compack_miss_o    (compack_miss),
-      .dram_write_error_o(dram_write_error),
-      .dram_read_error_o (dram_read_error),
-      .maint_done_o      (maint_done),
-      .maint_error_o     (maint_error),
-      .txn_done_o        (txn_done),
-      .txn_requester_o   (txn_requester),
-      .txn_eligible_o    (txn_eligible),
-      .txn_finish_o      (txn_finish),
-      .filter_hit_o      (filter_hit),
-      .back_inval_o      (back_inval),
-      .compack_log_o     (compack_log),
-      .dram_write_log_o  (dram_write_log),
-      .dram_read_log_o   (dram_read_log)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .rst_no                  (rst_n),
+      .init_done_o             (init_done),
+      .cluster_adm_valid_i     ('0),
+      .cluster_adm_req_i       ('0),
+      .cluster_adm_pop_o       (cluster_adm_pop),
+      .cluster_port_rsp_valid_o(cluster_port_rsp_valid),
+      .cluster_port_rsp_o      (cluster_port_rsp),
+      .cluster_port_dat_valid_o(cluster_port_dat_valid),
+      .cluster_port_dat_o      (cluster_port_dat),
+      .cluster_buf_read_o      (cluster_buf_read),
+      .cluster_buf_index_o     (cluster_buf_index),
+      .cluster_buf_data_i      ('0),
+      .cluster_buf_strb_i      ('0),
+      .cluster_buf_superseded_i('0),
+      .cluster_compack_valid_i ('0),
+      .cluster_compack_txn_id_i('0),
+      .snoop_timeout_o         (snoop_timeout),
+      .round_valid_o           (round_valid),
+      .round_o                 (round),
+      .snp_data_valid_i        ('0),
+      .snp_data_i              ('0),
+      .snp_done_valid_i        (1'b0),
+      .snp_done_i              ('0),
+      .snoop_sent_i            ('0),
+      .snoop_timeout_valid_i   (1'b0),
+      .snoop_log_i             ('0),
+      .io_aw_valid_i           (io_aw_valid_i),
+      .io_aw_ready_o           (io_aw_ready_o),
+      .io_aw_i                 (io_aw_i),
+      .io_w_valid_i            (io_w_valid_i),
+      .io_w_ready_o            (io_w_ready_o),
+      .io_w_i                  (io_w_i),
+      .io_b_valid_o            (io_b_valid_o),
+      .io_b_ready_i            (io_b_ready_i),
+      .io_b_o                  (io_b_o),
+      .io_ar_valid_i           (io_ar_valid_i),
+      .io_ar_ready_o           (io_ar_ready_o),
+      .io_ar_i                 (io_ar_i),
+      .io_r_valid_o            (io_r_valid_o),
+      .io_r_ready_i            (io_r_ready_i),
+      .io_r_o                  (io_r_o),
+      .dram_aw_valid_o         (dram_aw_valid_o),
+      .dram_aw_ready_i         (dram_aw_ready_i),
+      .dram_aw_o               (dram_aw_o),
+      .dram_w_valid_o          (dram_w_valid_o),
+      .dram_w_ready_i          (dram_w_ready_i),
+      .dram_w_o                (dram_w_o),
+      .dram_b_valid_i          (dram_b_valid_i),
+      .dram_b_ready_o          (dram_b_ready_o),
+      .dram_b_i                (dram_b_i),
+      .dram_ar_valid_o         (dram_ar_valid_o),
+      .dram_ar_ready_i         (dram_ar_ready_i),
+      .dram_ar_o               (dram_ar_o),
+      .dram_r_valid_i          (dram_r_valid_i),
+      .dram_r_ready_o          (dram_r_ready_o),
+      .dram_r_i                (dram_r_i),
+      .apb_psel_i              (apb_psel_i),
+      .apb_penable_i           (apb_penable_i),
+      .apb_pwrite_i            (apb_pwrite_i),
+      .apb_paddr_i             (apb_paddr_i),
+      .apb_pwdata_i            (apb_pwdata_i),
+      .apb_pstrb_i             (apb_pstrb_i),
+      .apb_pprot_i             (apb_pprot_i),
+      .apb_prdata_o            (apb_prdata_o),
+      .apb_pready_o            (apb_pready_o),
+      .apb_pslverr_o           (apb_pslverr_o),
+      .irq_o                   (irq_o)
   );
-
-  // No snoop engine
-  assign snp_data_valid      = '0;
-  assign snp_data            = '0;
-  assign snp_done_valid      = 1'b0;
-  assign snp_done            = '0;
-  assign snoop_timeout_event = 1'b0;
-  assign snoop_log           = '0;
 
   // Checks
   `SLH_ASSERT(no_snoop_round, !round_valid, clk_i, rst_n)
-  `SLH_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_n)
 
 endmodule
