@@ -105,7 +105,6 @@ module slh_monitor
   event_count_t    [    NumEvents-1:0] event_count_q;
 
   // Completion stage
-  logic            [   NumEntries-1:0] done_q;
   logic            [   NumEntries-1:0] over_q;
   latency_t        [   NumEntries-1:0] latency_q;
   latency_t        [   NumEntries-1:0] latency;
@@ -124,11 +123,9 @@ module slh_monitor
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q <= '0;
       over_q <= '0;
       done_for_q <= '0;
     end else begin
-      done_q <= txn_done_i;
       for (int e = 0; e < NumEntries; e++) begin
         over_q[e] <= txn_done_i[e] && (entry_bound[e] != '0) && (latency[e] > entry_bound[e]);
         for (int r = 0; r < NumRequesters; r++) begin
@@ -179,23 +176,29 @@ module slh_monitor
   // Event stage
   // The scheduler flags a slot in the cycle after the slot starts, so the slot
   // events skip this stage and fold in step with the others.
-  logic [NumEvents-1:0][SnoopCountWidth-1:0] event_step_q;
-  logic [NumEvents-1:0][SnoopCountWidth-1:0] event_step;
+  logic                                            filter_hit_q;
+  logic [SnoopCountWidth-1:0]                      snoops_sent_q;
+  logic                                            back_inval_q;
+  logic [      NumEvents-1:0][SnoopCountWidth-1:0] event_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      event_step_q <= '0;
+      filter_hit_q  <= 1'b0;
+      snoops_sent_q <= '0;
+      back_inval_q  <= 1'b0;
     end else begin
-      event_step_q[EventFilterHits] <= SnoopCountWidth'(filter_hit_i);
-      event_step_q[EventSnoopsSent] <= snoops_sent_i;
-      event_step_q[EventBackInvals] <= SnoopCountWidth'(back_inval_i);
+      filter_hit_q  <= filter_hit_i;
+      snoops_sent_q <= snoops_sent_i;
+      back_inval_q  <= back_inval_i;
     end
   end
 
   always_comb begin
-    event_step = event_step_q;
+    event_step[EventFilterHits]     = SnoopCountWidth'(filter_hit_q);
+    event_step[EventSnoopsSent]     = snoops_sent_q;
+    event_step[EventBackInvals]     = SnoopCountWidth'(back_inval_q);
     event_step[EventReclaimedSlots] = SnoopCountWidth'(slot_reclaimed_i);
-    event_step[EventIdleSlots] = SnoopCountWidth'(slot_spare_i);
+    event_step[EventIdleSlots]      = SnoopCountWidth'(slot_spare_i);
   end
 
   // Register updates
@@ -292,16 +295,26 @@ module slh_monitor
   assign bound_violation_o = over_q != '0;
 
   // Checks
+`ifdef SLH_ASSERTS_ON
+  // Entries that completed in the cycle before, as the fold sees them
+  entry_mask_t done;
+
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_done
+    assign done[e] = done_for_q[e] != '0;
+  end
+`endif
+
   `SLH_ASSERT_INIT(fields_fit, NumRequesters <= 16 && EventWidth == ApbDataWidth)
   `SLH_ASSERT_KNOWN(done_known, txn_done_i)
   `SLH_ASSERT_KNOWN(events_known, {filter_hit_i, snoops_sent_i, back_inval_i, slot_reclaimed_i,
                                    slot_spare_i})
   `SLH_ASSERT(snoops_bounded, 32'(snoops_sent_i) <= NumClusters)
   `SLH_ASSERT(reclaim_is_spare, slot_reclaimed_i |-> slot_spare_i)
-  `SLH_ASSERT(over_needs_done, (over_q & ~done_q) == '0)
+  `SLH_ASSERT(over_needs_done, (over_q & ~done) == '0)
 
   for (genvar e = 0; e < NumEntries; e++) begin : gen_entry_checks
     `SLH_ASSERT(done_by_candidate, txn_done_i[e] |-> candidate_entries(txn_requester_i[e]) [e])
+    `SLH_ASSERT(done_by_requester, txn_done_i[e] |-> 32'(txn_requester_i[e]) < NumRequesters)
   end
 
   for (genvar r = 0; r < NumRequesters; r++) begin : gen_requester_checks
@@ -309,7 +322,7 @@ module slh_monitor
     `SLH_ASSERT(over_kept, !clear_over[r] |=> over_count_q[r] >= $past(over_count_q[r]))
   end
 
-  `SLH_COVER(two_done_same_cycle, $countones(done_q) > 1)
+  `SLH_COVER(two_done_same_cycle, $countones(done) > 1)
   `SLH_COVER(bound_violation, bound_violation_o)
   `SLH_COVER(clear_while_counting, clear_event != '0 && event_step != '0)
 
