@@ -175,30 +175,27 @@ module slh_monitor
 
   // Event stage
   // The scheduler flags a slot in the cycle after the slot starts, so the slot
-  // events skip this stage and fold in step with the others.
-  logic                                            filter_hit_q;
-  logic [SnoopCountWidth-1:0]                      snoops_sent_q;
-  logic                                            back_inval_q;
+  // events skip this stage and fold in step with the others. The staged events
+  // lead event_e, so the stage holds only those.
+  localparam int unsigned NumStagedEvents = EventBackInvals + 1;
+
+  logic [NumStagedEvents-1:0][SnoopCountWidth-1:0] event_step_q;
   logic [      NumEvents-1:0][SnoopCountWidth-1:0] event_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      filter_hit_q  <= 1'b0;
-      snoops_sent_q <= '0;
-      back_inval_q  <= 1'b0;
+      event_step_q <= '0;
     end else begin
-      filter_hit_q  <= filter_hit_i;
-      snoops_sent_q <= snoops_sent_i;
-      back_inval_q  <= back_inval_i;
+      event_step_q[EventFilterHits] <= SnoopCountWidth'(filter_hit_i);
+      event_step_q[EventSnoopsSent] <= snoops_sent_i;
+      event_step_q[EventBackInvals] <= SnoopCountWidth'(back_inval_i);
     end
   end
 
   always_comb begin
-    event_step[EventFilterHits]     = SnoopCountWidth'(filter_hit_q);
-    event_step[EventSnoopsSent]     = snoops_sent_q;
-    event_step[EventBackInvals]     = SnoopCountWidth'(back_inval_q);
+    event_step[NumStagedEvents-1:0] = event_step_q;
     event_step[EventReclaimedSlots] = SnoopCountWidth'(slot_reclaimed_i);
-    event_step[EventIdleSlots]      = SnoopCountWidth'(slot_spare_i);
+    event_step[EventIdleSlots] = SnoopCountWidth'(slot_spare_i);
   end
 
   // Register updates
@@ -305,6 +302,8 @@ module slh_monitor
 `endif
 
   `SLH_ASSERT_INIT(fields_fit, NumRequesters <= 16 && EventWidth == ApbDataWidth)
+  `SLH_ASSERT_INIT(staged_events_lead,
+                   EventReclaimedSlots == NumStagedEvents && EventIdleSlots == NumStagedEvents + 1)
   `SLH_ASSERT_KNOWN(done_known, txn_done_i)
   `SLH_ASSERT_KNOWN(events_known, {filter_hit_i, snoops_sent_i, back_inval_i, slot_reclaimed_i,
                                    slot_spare_i})
