@@ -105,7 +105,6 @@ module slh_monitor
   event_count_t    [    NumEvents-1:0] event_count_q;
 
   // Completion stage
-  logic            [   NumEntries-1:0] done_q;
   logic            [   NumEntries-1:0] over_q;
   latency_t        [   NumEntries-1:0] latency_q;
   latency_t        [   NumEntries-1:0] latency;
@@ -124,11 +123,9 @@ module slh_monitor
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q <= '0;
       over_q <= '0;
       done_for_q <= '0;
     end else begin
-      done_q <= txn_done_i;
       for (int e = 0; e < NumEntries; e++) begin
         over_q[e] <= txn_done_i[e] && (entry_bound[e] != '0) && (latency[e] > entry_bound[e]);
         for (int r = 0; r < NumRequesters; r++) begin
@@ -178,9 +175,12 @@ module slh_monitor
 
   // Event stage
   // The scheduler flags a slot in the cycle after the slot starts, so the slot
-  // events skip this stage and fold in step with the others.
-  logic [NumEvents-1:0][SnoopCountWidth-1:0] event_step_q;
-  logic [NumEvents-1:0][SnoopCountWidth-1:0] event_step;
+  // events skip this stage and fold in step with the others. The staged events
+  // lead event_e, so the stage holds only those.
+  localparam int unsigned NumStagedEvents = EventBackInvals + 1;
+
+  logic [NumStagedEvents-1:0][SnoopCountWidth-1:0] event_step_q;
+  logic [      NumEvents-1:0][SnoopCountWidth-1:0] event_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,7 +193,7 @@ module slh_monitor
   end
 
   always_comb begin
-    event_step = event_step_q;
+    event_step[NumStagedEvents-1:0] = event_step_q;
     event_step[EventReclaimedSlots] = SnoopCountWidth'(slot_reclaimed_i);
     event_step[EventIdleSlots] = SnoopCountWidth'(slot_spare_i);
   end
@@ -292,16 +292,28 @@ module slh_monitor
   assign bound_violation_o = over_q != '0;
 
   // Checks
+`ifdef SLH_ASSERTS_ON
+  // Entries that completed in the cycle before, as the fold sees them
+  entry_mask_t done;
+
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_done
+    assign done[e] = done_for_q[e] != '0;
+  end
+`endif
+
   `SLH_ASSERT_INIT(fields_fit, NumRequesters <= 16 && EventWidth == ApbDataWidth)
+  `SLH_ASSERT_INIT(staged_events_lead,
+                   EventReclaimedSlots == NumStagedEvents && EventIdleSlots == NumStagedEvents + 1)
   `SLH_ASSERT_KNOWN(done_known, txn_done_i)
   `SLH_ASSERT_KNOWN(events_known, {filter_hit_i, snoops_sent_i, back_inval_i, slot_reclaimed_i,
                                    slot_spare_i})
   `SLH_ASSERT(snoops_bounded, 32'(snoops_sent_i) <= NumClusters)
   `SLH_ASSERT(reclaim_is_spare, slot_reclaimed_i |-> slot_spare_i)
-  `SLH_ASSERT(over_needs_done, (over_q & ~done_q) == '0)
+  `SLH_ASSERT(over_needs_done, (over_q & ~done) == '0)
 
   for (genvar e = 0; e < NumEntries; e++) begin : gen_entry_checks
     `SLH_ASSERT(done_by_candidate, txn_done_i[e] |-> candidate_entries(txn_requester_i[e]) [e])
+    `SLH_ASSERT(done_by_requester, txn_done_i[e] |-> 32'(txn_requester_i[e]) < NumRequesters)
   end
 
   for (genvar r = 0; r < NumRequesters; r++) begin : gen_requester_checks
@@ -309,7 +321,7 @@ module slh_monitor
     `SLH_ASSERT(over_kept, !clear_over[r] |=> over_count_q[r] >= $past(over_count_q[r]))
   end
 
-  `SLH_COVER(two_done_same_cycle, $countones(done_q) > 1)
+  `SLH_COVER(two_done_same_cycle, $countones(done) > 1)
   `SLH_COVER(bound_violation, bound_violation_o)
   `SLH_COVER(clear_while_counting, clear_event != '0 && event_step != '0)
 
