@@ -328,5 +328,76 @@ module slh_mem_port
   `SLH_ASSERT(BForOldestSentLine,
               b_fire |-> wq_valid_q[wq_head_q] && (32'(wq_unsent_w_q) < 32'(wq_count_q)))
 
+`ifdef SLH_ASSERTS_ON
+  // Room under the write budget. The queue is sized so that it never refuses
+  // a line while DRAM keeps its rules and the lines arrive within the budget:
+  // since the last cycle with no line waiting for its AW, at most
+  // BudgetStartLines plus two per 8 cycles. The check is off from a broken
+  // rule or budget until the queue is next empty.
+  localparam int unsigned BudgetStartLines = 2 * NumEntries + VictimDepth + 2;
+  localparam int unsigned DramWriteLimit = 40;
+  localparam int unsigned BudgetMaxLines = BudgetStartLines + 1 + DramWriteLimit / 4 + 1;
+
+  int unsigned       cycle_q;
+  int unsigned       aw_start_q   [WriteDepth];
+  logic        [2:0] phase_q;
+  int                budget_q;
+  logic              armed_q;
+  logic              aw_offered_q;
+  logic              w_open;
+  logic              b_late;
+  logic              rule_broken;
+  logic              budget_left;
+
+  assign w_open = 32'(wq_unsent_w_q) > 32'(wq_unsent_aw_q);
+  assign b_late = (32'(wq_unsent_aw_q) < 32'(wq_count_q)) &&
+      (cycle_q - aw_start_q[wq_head_q] > DramWriteLimit) && !b_fire;
+  assign rule_broken = (aw_offered_q && dram_aw_valid_o && !dram_aw_ready_i &&
+      (32'(wq_count_q) - 32'(wq_unsent_aw_q) < 16)) || (w_open && !dram_w_ready_i) || b_late;
+  assign budget_left = budget_q - int'(push_count) >= 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= 0;
+      aw_start_q <= '{default: 0};
+      phase_q <= '0;
+      budget_q <= int'(BudgetStartLines);
+      armed_q <= 1'b1;
+      aw_offered_q <= 1'b0;
+    end else begin
+      cycle_q <= cycle_q + 1;
+      aw_offered_q <= dram_aw_valid_o && !dram_aw_ready_i;
+      if (dram_aw_valid_o && !aw_offered_q) begin
+        aw_start_q[wq_aw_q] <= cycle_q;
+      end
+
+      if (wq_unsent_aw_q == '0) begin
+        phase_q  <= '0;
+        budget_q <= int'(BudgetStartLines) - int'(push_count);
+      end else begin
+        phase_q  <= phase_q + 3'd1;
+        budget_q <= budget_q - int'(push_count) + ((phase_q == 3'd7) ? 2 : 0);
+      end
+
+      if (rule_broken || !budget_left) begin
+        armed_q <= 1'b0;
+      end else if (wq_count_q == '0) begin
+        armed_q <= 1'b1;
+      end
+    end
+  end
+
+  // A queue smaller than the budget needs, as in the unit testbench, is not
+  // checked for room
+  if (WriteDepth >= BudgetMaxLines) begin : gen_room_checks
+    `SLH_ASSERT(QueueTakesTrackerLine,
+                armed_q && !rule_broken && budget_left && wr_valid_i |-> wr_ready_o)
+    `SLH_ASSERT(QueueTakesVictim,
+                armed_q && !rule_broken && budget_left && victim_valid_i |-> victim_ready_o)
+  end
+  `SLH_ASSERT(AwOutstandingBelowDramLimit, 32'(wq_count_q) - 32'(wq_unsent_aw_q) <= 16)
+  `SLH_COVER(QueueBeyondHalf, armed_q && (32'(wq_count_q) > WriteDepth / 2))
+`endif
+
 
 endmodule

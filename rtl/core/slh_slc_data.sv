@@ -205,6 +205,26 @@ module slh_slc_data
   };
   assign victim_line_o = {out_line_q, read_line_q, slot_line_q};
 
+`ifdef SLH_ASSERTS_ON
+  // A victim that never waits in the buffer frees its reservation three cycles
+  // after its read, so the buffer can refuse a victim read only after some
+  // victim waited for the write queue since the buffer was last empty
+  logic victim_waited_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_waited_q <= 1'b0;
+    end else if (victim_valid_o && !victim_ready_i) begin
+      victim_waited_q <= 1'b1;
+    end else if (reserved_q == '0) begin
+      victim_waited_q <= 1'b0;
+    end
+  end
+
+  `SLH_ASSERT(VictimReadTakenWhileDraining,
+              req_valid_i && to_victim && !victim_waited_q |-> req_ready_o)
+`endif
+
   // Checks
   `SLH_ASSERT_INIT(BanksSplitSets, (Sets % SlcBanks) == 0 && BankSets >= 1)
   `SLH_ASSERT_INIT(VictimDepthPowerOfTwo, (VictimDepth & (VictimDepth - 1)) == 0)
