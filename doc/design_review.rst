@@ -503,7 +503,7 @@ worked cases through it without reading the RTL.
        grants in a row, and every urgent wait counts those turns. A bound
        from the urgent load does not hold at the lookup, where urgent work
        alone can fill the pipeline.
-     - ``tracker_arb_unit``. No top-level test reaches the turn.
+     - ``class_arb_unit``. No top-level test reaches the turn.
    * - RV3-8
      - The SLC write and the queue copy of a clean to physical storage
        have separate arbiters, so writing both "in the same cycles" either

@@ -8,7 +8,7 @@ rtl/maint/slh_maint_pkg.sv
 rtl/common/slh_rst_sync.sv
 rtl/common/slh_fifo.sv
 rtl/common/slh_rr_arb.sv
-rtl/common/slh_prio_arb.sv
+rtl/common/slh_class_arb.sv
 rtl/common/slh_ram_sp.sv
 rtl/port/slh_io_wdata.sv
 rtl/port/slh_io_split.sv
@@ -27,7 +27,6 @@ rtl/core/slh_lookup_store.sv
 rtl/core/slh_lookup.sv
 rtl/core/slh_tracker_chain.sv
 rtl/core/slh_tracker_decide.sv
-rtl/core/slh_tracker_arb.sv
 rtl/core/slh_tracker_reply.sv
 rtl/core/slh_tracker_entry_data.sv
 rtl/core/slh_tracker_entry_sources.sv

@@ -215,8 +215,9 @@ module slh_mem_reads
     end
   end
 
-  // AR issue, time-critical reads first and round-robin within a class. An
-  // offered AR stays on its entry until it is taken, as AXI requires.
+  // AR issue, time-critical reads first and round-robin within a class, with
+  // the best-effort turn. An offered AR stays on its entry until it is taken,
+  // as AXI requires.
   logic   [NumEntries-1:0] ar_request;
   logic   [NumEntries-1:0] ar_grant;
   logic                    ar_pending;
@@ -232,8 +233,9 @@ module slh_mem_reads
     end
   end
 
-  slh_prio_arb #(
-      .NUM_REQ(NumEntries)
+  slh_class_arb #(
+      .NUM_REQ(NumEntries),
+      .TURN   (BestEffortTurn)
   ) u_ar_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

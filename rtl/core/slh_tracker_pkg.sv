@@ -52,9 +52,6 @@ package slh_tracker_pkg;
     return mask;
   endfunction
 
-  // A best-effort request gets the next grant after this many urgent grants in
-  // a row, so it never starves
-  localparam int unsigned BestEffortTurn = 8;
   localparam int unsigned BestEffortTurnShift = $clog2(BestEffortTurn);
 
   // Figures of the latency terms, in cycles, for the snoop and CompAck

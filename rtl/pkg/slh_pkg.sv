@@ -45,6 +45,10 @@ package slh_pkg;
   localparam int unsigned EntryIdWidth = $clog2(NumEntries);
   localparam int unsigned EntriesPerCluster = 2;
 
+  // A best-effort request gets the next grant after this many urgent grants in
+  // a row, so it never starves
+  localparam int unsigned BestEffortTurn = 8;
+
   typedef logic [EntryIdWidth-1:0] entry_t;
   typedef logic [NumEntries-1:0] entry_mask_t;
 
@@ -476,9 +480,8 @@ package slh_pkg;
 
   // Memory write queue in lines, and the longest wait of a clean to physical
   // storage for the writes queued ahead of it: the W beats of a full queue,
-  // the last B, its own completion and those of the other cleans ahead. The
-  // queue holds at most 50 lines under the slot budget, so 64 never refuses.
-  localparam int unsigned MemWriteDepth = 64;
+  // the last B, its own completion and those of the other cleans ahead
+  localparam int unsigned MemWriteDepth = 32;
   localparam int unsigned MemPersistWaitCycles = 4 * MemWriteDepth + 40 + 1 + 11;
 
   // Tracker to memory port

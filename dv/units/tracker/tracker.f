@@ -1,12 +1,11 @@
 +incdir+rtl/include
 rtl/pkg/slh_pkg.sv
 rtl/common/slh_rr_arb.sv
-rtl/common/slh_prio_arb.sv
+rtl/common/slh_class_arb.sv
 rtl/core/slh_core_pkg.sv
 rtl/core/slh_tracker_pkg.sv
 rtl/core/slh_tracker_decide.sv
 rtl/core/slh_tracker_chain.sv
-rtl/core/slh_tracker_arb.sv
 rtl/core/slh_tracker_reply.sv
 rtl/core/slh_tracker_entry_data.sv
 rtl/core/slh_tracker_entry_sources.sv

@@ -1,5 +1,5 @@
 // Urgent-first arbiter testbench, checked against the rules of the latency bound
-module tb_tracker_arb;
+module tb_class_arb;
 
   localparam int unsigned NumReq = 8;
   localparam int unsigned Turn = 8;
@@ -23,7 +23,7 @@ module tb_tracker_arb;
   logic [IndexWidth-1:0] grant_index;
   logic                  grant_valid;
 
-  slh_tracker_arb #(
+  slh_class_arb #(
       .NUM_REQ(NumReq),
       .TURN   (Turn)
   ) u_dut (
@@ -42,7 +42,7 @@ module tb_tracker_arb;
   function automatic void check(logic condition, string what);
     if (!condition) begin
       errors++;
-      $error("tb_tracker_arb: %s", what);
+      $error("tb_class_arb: %s", what);
     end
   endfunction
 
@@ -163,10 +163,10 @@ module tb_tracker_arb;
     check(relaxed_turns > 0, "best-effort turns happened under urgent load");
     check(longest_relaxed > Turn, "a best-effort request waited behind a run of urgent grants");
     if (errors == 0) begin
-      $display("tb_tracker_arb: all checks passed, %0d best-effort turns, longest wait %0d",
+      $display("tb_class_arb: all checks passed, %0d best-effort turns, longest wait %0d",
                relaxed_turns, longest_relaxed);
     end else begin
-      $error("tb_tracker_arb: %0d checks failed", errors);
+      $error("tb_class_arb: %0d checks failed", errors);
     end
     $finish;
   end

@@ -1,4 +1,4 @@
-// Urgent-first round-robin arbiter of the tracker's shared resources
+// Urgent-first round-robin arbiter with a best-effort turn
 //
 // Urgent requests go first, round-robin among themselves. After TURN urgent
 // grants in a row with a best-effort request waiting, the next grant goes to
@@ -6,7 +6,7 @@
 // pointer of its own, which moves only when that class's grant is taken.
 `include "slh_assert.svh"
 
-module slh_tracker_arb #(
+module slh_class_arb #(
     parameter int unsigned NUM_REQ = 16,
     parameter int unsigned TURN = 8,
     localparam int unsigned IndexWidth = (NUM_REQ > 1) ? $clog2(NUM_REQ) : 1
