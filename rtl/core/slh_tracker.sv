@@ -399,10 +399,12 @@ module slh_tracker
     end
   end
 
-  // Memory writes, round-robin with no class because the queue keeps them in
-  // order anyway. The write queue gives a freed line to a tracker write before
-  // the victim buffer, so after each tracker write that went in while a
-  // victim waited, the tracker holds back until that victim is in.
+  // Memory writes, urgent first. Two writes of one line never wait here
+  // together, because an entry hands its line on only once its write is in
+  // the queue, so the queue still sees each line's writes in age order. The
+  // queue gives a freed line to a tracker write before the victim buffer, so
+  // after each tracker write that went in while a victim waited, the tracker
+  // holds back until that victim is in.
   entry_mask_t mem_arb_req;
   entry_mask_t mem_arb_grant;
   entry_t      mem_arb_index;
@@ -421,12 +423,14 @@ module slh_tracker
     end
   end
 
-  slh_rr_arb #(
-      .NUM_REQ(NumEntries)
+  slh_class_arb #(
+      .NUM_REQ(NumEntries),
+      .TURN   (BestEffortTurn)
   ) u_mem_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (mem_arb_req),
+      .urgent_i     (urgent),
       .advance_i    (mem_wr_ready_i),
       .grant_o      (mem_arb_grant),
       .grant_index_o(mem_arb_index),
@@ -708,7 +712,9 @@ module slh_tracker
             slc_grant[e] || !slc_req[e] || (slc_urgent[e] != slc_urgent_q[e])
         );
         mem_wait_q[e] <= waited(
-            mem_wait_q[e], mem_arb_req[e] && !mem_wr_grant[e] && mem_wr_ready_i, mem_wr_grant[e]
+            mem_wait_q[e],
+            mem_arb_req[e] && !mem_wr_grant[e] && mem_wr_ready_i,
+            mem_wr_grant[e] || (urgent[e] != urgent_q[e])
         );
         buf_wait_q[e] <= waited(
             buf_wait_q[e],
@@ -721,6 +727,43 @@ module slh_tracker
         dat_wait_q[e] <= waited(
             dat_wait_q[e], dat_req[e] && !dat_grant[e], !dat_req[e] || dat_grant[e]
         );
+      end
+    end
+  end
+
+  // Lines one transaction puts into the write queue, victims included. The
+  // queue depth rests on two per transaction, which a timed-out snoop round
+  // can exceed (its dirty data goes to memory and the filter may allocate
+  // again), so such a transaction is not counted.
+  logic        [NumEntries-1:0][1:0] queue_lines_q;
+  entry_mask_t                       round_late_q;
+  entry_mask_t                       queue_line_taken;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      queue_line_taken[e] = (slc_grant[e] && slc_victim[e]) ||
+          (mem_wr_grant[e] && !((mem_wr[e].kind == MemWritePersist) && (mem_wr[e].strb == '0)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_lines_q <= '0;
+      round_late_q  <= '0;
+    end else begin
+      for (int e = 0; e < NumEntries; e++) begin
+        if (alloc_valid_i && (alloc_entry_i == entry_t'(e))) begin
+          queue_lines_q[e] <= '0;
+          round_late_q[e]  <= 1'b0;
+        end else begin
+          if (queue_line_taken[e] && (queue_lines_q[e] != 2'd3)) begin
+            queue_lines_q[e] <= queue_lines_q[e] + 2'd1;
+          end
+          if (snp_done_valid_i && (snp_done_i.entry == entry_t'(e)) &&
+              (snp_done_i.timed_out != '0)) begin
+            round_late_q[e] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -738,10 +781,11 @@ module slh_tracker
     `SLH_ASSERT(RoundGrantBounded, round_wait_q[e] <= round_limit)
     `SLH_ASSERT(BackInvalRoundGrantBounded, bi_round_wait_q[e] <= 8'(UrgentRoundWaitLimit))
     `SLH_ASSERT(SlcGrantBounded, slc_wait_q[e] <= slc_limit)
-    `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] < 8'(NumEntries))
+    `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] <= entry_limit)
     `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= entry_limit)
     `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < 8'(ResponseWaitLimit))
     `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] < 8'(DataWaitLimit))
+    `SLH_ASSERT(TwoQueueLinesPerTransaction, !round_late_q[e] |-> queue_lines_q[e] <= 2'd2)
   end
 `endif
 

@@ -480,8 +480,9 @@ package slh_pkg;
 
   // Memory write queue in lines, and the longest wait of a clean to physical
   // storage for the writes queued ahead of it: the W beats of a full queue,
-  // the last B, its own completion and those of the other cleans ahead
-  localparam int unsigned MemWriteDepth = 32;
+  // the last B, its own completion and those of the other cleans ahead. The
+  // queue holds at most 50 lines under the slot budget, so 64 never refuses.
+  localparam int unsigned MemWriteDepth = 64;
   localparam int unsigned MemPersistWaitCycles = 4 * MemWriteDepth + 40 + 1 + 11;
 
   // Tracker to memory port
