@@ -142,13 +142,14 @@ The entries share the port buffer read, the lookup pipeline, the snoop
 round issue, the SLC data port and the port into the memory write queue,
 each of which takes one request per cycle. An entry is urgent when its
 region is time critical, and back-invalidation work and SLC victim reads
-are urgent in any entry. The first four resources grant urgent requests
-first, round-robin, and give best-effort work a turn after 8 urgent grants
-in a row, so both classes have a bound. The write-queue port is plain
-round-robin, because the queue stays in order anyway, and it takes turns
-with the SLC victim buffer for room in the queue. The response channels of
-a requester are round-robin over its entries. `Latency bound
-<latency.rst>`_ counts every one of these waits.
+are urgent in any entry. Every one of these resources uses the same class
+arbiter (``slh_class_arb``). It grants urgent requests first, round-robin,
+and gives best-effort work a turn after 8 urgent grants in a row, so both
+classes have a bound. The memory port issues DRAM read addresses with it,
+and each requester's response and data channels use it too, where only the
+transaction's own class counts. A data line that has started keeps its
+channel for all four beats. `Latency bound <latency.rst>`_ counts every one
+of these waits.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~

@@ -1596,7 +1596,9 @@ best-effort, including those answered with an error.
 
 The time-critical attribute puts a region's transactions in the urgent
 class, which the tracker serves first at the port buffers, the lookup, the
-snoop round issue and the SLC data port. The latency bound depends on it
+snoop round issue, the SLC data port, the port into the memory write queue,
+the DRAM read address and the requester's own response and data channels.
+The latency bound depends on it
 (`Latency bound <latency.rst>`_, Arbitration after admission). Before it
 makes a best-effort region time critical, software waits until every
 transaction admitted under the old attributes has completed, as that

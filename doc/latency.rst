@@ -57,14 +57,14 @@ Terms
      - Service, from release to the cycle the last response beat leaves
        the home. The snoop round, the DRAM read and the SLC read run side by
        side, so only the longest counts.
-     - ``t + 2 + Wch`` (see `Hold paths`_). 122 for an urgent cluster read,
-       136 with write data.
+     - ``t + 2 + Wch`` (see `Hold paths`_). 112 for an urgent cluster read,
+       123 with write data.
    * - ``H``
      - Time one cluster or IO predecessor holds the line, from its release
        to the release of the next transaction on the line. It ends when the
        last response beat has left, CompAck is in, and every SLC write,
        write-queue write and SLC way drop owed for the line is done.
-     - Longest of the four hold paths. 365 for an urgent entry.
+     - Longest of the four hold paths. 140 for an urgent cluster entry.
    * - ``P(r)``
      - Number of other clusters and AXI ports that can reach the line,
        counted from the host mask of its region.
@@ -75,14 +75,15 @@ Terms
        written into the SLC or the write queue. A clean to physical storage
        writes its dirty line into the SLC and into the write queue with two
        grants of its own, so the copy needs no second read of the SLC line.
-     - Longest of ``S`` and the last three hold paths. 351 for an urgent
+     - Longest of ``S`` and the last three hold paths. 129 for an urgent
        entry, or 0 if the engine cannot reach the region.
    * - ``B``
      - One back-invalidation ahead, from its release to the release of the
        transaction behind it. A snoop round to the present clusters, an SLC
        lookup of the victim line, then the dirty data goes into the SLC or
-       the write queue. It is urgent in every entry.
-     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5``. 334, or 0 in a
+       the write queue. It is urgent in every entry. Without dirty data it
+       ends with the round, so the figure is then only an upper bound.
+     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5``. 108, or 0 in a
        private region.
 
 The components without any wait are the following.
@@ -99,9 +100,10 @@ The components without any wait are the following.
      - Filter and SLC tag read, registered SRAM output, compare and write of
        the new state
    * - Snoop round
-     - 32
-     - The 24-cycle snoop contract, two cycles through the cluster port in
-       each direction, and the four data beats reaching the tracker
+     - ``SNOOP_TIMEOUT`` + 8
+     - The snoop contract (24 cycles at reset, so 32 in all), two cycles
+       through the cluster port in each direction, and the four data beats
+       reaching the tracker
    * - DRAM read
      - 46
      - The 40-cycle DRAM limit, plus issuing the AR after lookup and bringing
@@ -113,12 +115,13 @@ The components without any wait are the following.
      - 2
      - Tracker to the port's response channel
    * - CompAck
-     - 8 + 4
-     - The CompAck contract, counted from the last response beat on the
-       pins, which is one cycle after it leaves the home. The port registers
-       CompAck, the entry finishes with the line in the next cycle, and the
-       next entry on the line is released in the first cycle without the
-       claim. A late CompAck is cut off by its timer.
+     - ``COMPACK_TIMEOUT`` + 4
+     - The CompAck contract (8 cycles at reset), counted from the last
+       response beat on the pins, which is one cycle after it leaves the
+       home. The port registers CompAck, the entry finishes with the line in
+       the next cycle, and the next entry on the line is released in the
+       first cycle without the claim. A late CompAck is cut off by its
+       timer.
    * - SLC or write-queue write
      - 5
      - The line reaches the SLC bank or the memory write queue
@@ -150,6 +153,11 @@ the DRAM read, and the fill that overwrites the victim's way waits for it.
 A fill that gets no data gives its way back with a second lookup, which is
 the last path.
 
+For example, an urgent cluster write-back in the example of the next
+section has ``t`` = 27 + 3 + max(22 + 32, 22 + 46, 17 + 4) + 10 + 1 = 109
+and ``S`` = 109 + 2 + 12 = 123. Its hold paths are 135, 131, 133 and 140,
+so ``H`` = 140 and the drop of an unused way sets it.
+
 Arbitration after admission
 ---------------------------
 
@@ -161,15 +169,17 @@ write queue) is urgent in every entry, because a time-critical transaction
 can wait behind the back-invalidation on the victim line (design review
 RV2-9).
 
-Four resources of the tracker share one kind of arbiter: the port buffer
-read, the lookup pipeline, the snoop round issue and the SLC data port. It
-grants urgent requests first, round-robin among themselves, so while an
-urgent request waits, every other urgent requester is granted at most once
-ahead of it. After 8 urgent grants in a row with a best-effort request
-waiting, the next grant goes to the best-effort class, so best-effort work
-cannot starve. Each class keeps a round-robin pointer of its own. A
-best-effort turn that moved a shared pointer could let an urgent requester
-in twice ahead of a waiting one. A stalled grant keeps its turn.
+Five resources of the tracker share one kind of arbiter: the port buffer
+read, the lookup pipeline, the snoop round issue, the SLC data port and the
+port into the memory write queue. The memory port issues DRAM read
+addresses with the same arbiter, and each requester's response and data
+channels use it too. It grants urgent requests first, round-robin among
+themselves, so while an urgent request waits, every other urgent requester
+is granted at most once ahead of it. After 8 urgent grants in a row with a
+best-effort request waiting, the next grant goes to the best-effort class,
+so best-effort work cannot starve. Each class keeps a round-robin pointer of
+its own. A best-effort turn that moved a shared pointer could let an urgent
+requester in twice ahead of a waiting one. A stalled grant keeps its turn.
 
 At the SLC data port every victim read is urgent, whatever the class of its
 entry. A time-critical read of the victim line waits until the victim is in
@@ -178,67 +188,89 @@ into an urgent wait. A victim read is also not offered while the victim
 buffer is full, because a refused victim read would hold every other SLC
 access behind the write queue.
 
-The port into the memory write queue has no classes and stays plain
-round-robin. The queue keeps its lines in order on one write ID, so DRAM
-sees the writes of a line in age order (design review RV2-10), and a
-priority at its input would only let urgent writes wait behind an older
-best-effort line at the head. The queue takes lines from this port and
-from the victim buffer. When both wait, they take turns for the room that
-frees, because a steady stream of tracker writes could otherwise starve the
-victim buffer and every fill behind it.
+The memory write queue never refuses a line, so a tracker write waits only
+for its grant at the port and for a victim of its own line that is still on
+its way from the SLC. The queue keeps its lines in order on one write ID,
+and the writes of one line are never at the port together, because an entry
+hands its line on only after its write is in the queue. So an urgent write
+that passes an older best-effort write at the port never reorders the writes
+of a line (design review RV2-10).
 
-The memory port issues DRAM read addresses urgent first and round-robin.
-The response and data channels of a requester stay round-robin over the
-entries of that requester, and a line that has started finishes its four
-beats. Serving the reserved entries first would cut an owned-slot
-transaction's wait to 8 cycles, but a predecessor on the chain can sit in a
-pool entry, and with reserved entries first a pool entry can wait about 34
-cycles. Every predecessor counts with the longest hold of its class, so
-round-robin (16 cycles for every entry of a cluster) gives the smaller
-bound.
+A port buffer read and a DRAM read address are urgent when their
+transaction is time critical. Back-invalidations read neither, so only the
+time-critical transactions contend in the urgent class there.
+
+On a requester's data channel the time-critical entries go first, and a
+line that has started finishes its four beats. Time-critical transactions
+sit only in the reserved entries of their own requester, so an urgent line
+waits for at most the started line, one line of each other time-critical
+entry of the same requester and one best-effort turn. The dataless
+response channel works the same way, one response per cycle.
 
 Contenders
 ~~~~~~~~~~
 
-The waits of the urgent class depend on how many entries can make urgent
-requests, and we count them from the host masks of the time-critical
-regions. ``uE`` counts the entries that can hold urgent work: every entry
-that can hold a time-critical transaction, and in the hn build every entry
-that can hold a cluster read, because any of those can start a
-back-invalidation. The hn build counts these 11 entries (0 to 7 and the
-pool) whatever the region table holds. ``uR`` counts the urgent snoop
-rounds: one for each time-critical transaction that can be in flight at
-once, and one back-invalidation round for every entry that can hold a
-cluster read. At the SLC data port every entry can make an urgent victim
-read, so all 16 count.
+The waits of the urgent class depend on how many requests can be urgent at
+once, and we count them from the host masks of the time-critical regions.
+A time-critical transaction is admitted only into a reserved entry of its
+own requester, and a cluster holds at most ``TC_ENTRIES`` of them, so the
+time-critical transactions in flight are at most ``uT``: the cluster's
+field of ``TC_ENTRIES`` for each cluster in a time-critical host mask, and
+one for each AXI port and for the engine in such a mask. Back-invalidation
+work is urgent in any entry that can hold a cluster read (0 to 7 and the
+pool in the hn build), because any of those can start one.
 
-Which entries can hold a time-critical transaction depends on admission.
-Where a reclaimed slot can put one into the pool, those are the reserved
-entries of every requester in a time-critical host mask and the pool
-entries. Where admission keeps time-critical transactions in the reserved
-entries of their own requester and lets a cluster hold at most
-``TC_ENTRIES`` of them at once, the pool holds none and a cluster counts
-``TC_ENTRIES`` rounds. The term checks count the first way, which is never
-lower.
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Count
+     - Urgent contenders
+     - Resources
+   * - ``uT``
+     - Time-critical transactions
+     - Port buffer read, DRAM read address
+   * - ``uE``
+     - Entries that can hold a time-critical transaction or start a
+       back-invalidation
+     - Lookup, write-queue port
+   * - ``uR``
+     - ``uT`` own rounds and one back-invalidation round for every entry
+       that can hold a cluster read
+     - Snoop round issue
+   * - ``uC(r)``
+     - The time-critical transactions ``r`` itself can hold
+     - Response and data channels of ``r``
+   * - 16
+     - Every entry, because every victim read is urgent
+     - SLC data port
 
 For example, with one time-critical region whose host mask holds the four
-clusters and the engine, the hn build has ``uE`` = 12 (entries 0 to 7, 12
-and 13 to 15) either way. ``uR`` is 12 + 11 = 23 with time-critical work in
-the pool, 9 + 11 = 20 with ``TC_ENTRIES`` = 2 and 5 + 11 = 16 with
-``TC_ENTRIES`` = 1. Without a time-critical region the hn build still has
-``uE`` = 11 and ``uR`` = 11 from the back-invalidations.
+clusters and the engine, ``uT`` is 4 x 2 + 1 = 9 at the reset value of
+``TC_ENTRIES``. The hn build then has ``uE`` = 12 (entries 0 to 7, 12 and 13
+to 15), ``uR`` = 9 + 11 = 20, and ``uC`` = 2 for a cluster and 1 for the
+engine. With ``TC_ENTRIES`` at 1 for every cluster, ``uT`` = 5, ``uR`` = 16
+and ``uC`` = 1. Without a time-critical region the hn build still has ``uE``
+= 11 and ``uR`` = 11 from the back-invalidations.
+
+The term checks take ``TC_ENTRIES`` as it is programmed. After a field is
+lowered they keep the old value until the tracker has been empty for a
+cycle, because time-critical transactions admitted under the old value can
+still be in flight.
 
 Waits of each class
 ~~~~~~~~~~~~~~~~~~~
 
 An urgent request waits for one grant of every other urgent requester,
-``n = uE - 1`` at the entry arbiters, ``nR = uR - 1`` at the round issue
-and 15 at the SLC data port, plus the best-effort turns that fall into that
-time, ``b(n) = 1 + floor(n / 8)``. A best-effort request waits for one grant
-of each other entry (``m`` = 15) and for 8 urgent grants before each of
-those and before its own, so ``g = 9 * (m + 1) - 1`` = 143 grants. Where no
-entry can make urgent requests, which is every arbiter but the SLC data
-port in the pool build without a time-critical region, ``g = m``.
+``n = uE - 1`` at the lookup and the write-queue port, ``nT = uT - 1`` at
+the port buffer read and the DRAM read address, ``nR = uR - 1`` at the round
+issue and 15 at the SLC data port, plus the best-effort turns that fall into
+that time, ``b(n) = 1 + floor(n / 8)``. A best-effort request waits for one
+grant of each other entry (``m`` = 15) and for 8 urgent grants before each
+of those and before its own, so ``g = 9 * (m + 1) - 1`` = 143 grants. At an
+arbiter where no request can be urgent, ``g = m``. Without a time-critical
+region that holds for the port buffer read and the DRAM read address in the
+hn build, and for every arbiter but the SLC data port in the pool build.
 
 .. list-table::
    :header-rows: 1
@@ -249,9 +281,9 @@ port in the pool build without a time-critical region, ``g = m``.
      - Best-effort
      - Urgent, example above
    * - Port buffer read ``Wbuf``
-     - ``n + b(n)``
+     - ``nT + b(nT)``
      - ``g``
-     - 13
+     - 10
    * - Lookup ``Wlkp``
      - ``2 * (n + b(n)) + 1``
      - ``2 * g + 1``
@@ -259,51 +291,48 @@ port in the pool build without a time-critical region, ``g = m``.
    * - Snoop round issue ``Wrnd``
      - ``nR + b(nR)``
      - ``g``
-     - 25
+     - 22
    * - SLC data port ``Wslc``
      - ``15 + b(15)``
      - ``g``
      - 17
    * - DRAM read address ``War``
-     - ``2 * (n + b(n) + 1)``
+     - ``2 * (nT + b(nT) + 1)``
      - ``2 * (g + 1)``
-     - 28
-   * - Room in the write queue for a tracker write ``Wq``
-     - ``Q(32)``
-     - ``Q(32)``
-     - 242
-   * - Room in the victim buffer for a victim read ``Wv``
-     - ``Q(2 * (Wslc + 1))``
+     - 22
+   * - Tracker write into the write queue ``Wq``
+     - ``n + b(n) + 6``
+     - ``g + 6``
+     - 19
+   * - Victim read accepted at the SLC data port ``Wv``
+     - ``15 + b(15) + 1``
      - same as urgent
-     - 262
+     - 18
    * - Response and data channel ``Wch``
-     - ``4 * (E - 1)``
-     - ``4 * (E - 1)``
-     - 16
+     - ``4 * (uC + b(uC - 1))``, or ``4 * (E - 1)`` where ``uC`` is 0
+     - ``8 * (E + uC + 1)``, or ``4 * (E - 1)`` where ``uC`` is 0
+     - 12 for a cluster, 8 for the engine
 
-A lookup costs two cycles, because the filter and tag arrays are single-port
-SRAMs. Every lookup writes its set back through a four-deep buffer that
-drains only in cycles without a read, so back-to-back lookups enter one
-every second cycle. A DRAM read address costs two cycles a grant, and one
-more grant covers a best-effort address already offered, which AXI does not
-allow to be taken back. ``E`` is the number of entries a requester can hold:
-5 for a cluster, 4 for an AXI port of the hn build, 8 for an AXI port of the
-pool build and 4 or 8 for the engine.
+A tracker write also waits while a victim of its own line is still on its
+way from the SLC, which takes at most the 6 cycles of the two read stages
+and the four victim buffer slots, because the queue takes every victim in
+its first cycle. A lookup costs two cycles, because the filter and tag
+arrays are single-port SRAMs. Every lookup writes its set back through a
+four-deep buffer that drains only in cycles without a read, so back-to-back
+lookups enter one every second cycle. A DRAM read address costs two cycles a
+grant, and one more grant covers a best-effort address already offered,
+which AXI does not allow to be taken back. ``E`` is the number of entries a
+requester can hold: 5 for a cluster, 4 for an AXI port of the hn build, 8
+for an AXI port of the pool build and 4 or 8 for the engine.
 
-``Q(k)`` is the time until ``k`` lines have left the memory write queue. A
-line leaves at its DRAM write response. We keep 87 cycles for the first
-line, the figure from when a queued line could wait for a DRAM read of the
-same line (46 cycles) before its AW and response (40). No write waits for a
-read any more, so it is an upper bound with margin. Every later line leaves
-within 5 more, its AW and four W beats. So ``Q(k) = 87 + 5 * (k - 1)``. A tracker
-write waits behind at most one write of each other entry, 16 lines with its
-own, and with the turns the victim buffer can put a line between each two
-of them. A victim read waits behind the victim reads granted ahead of it
-at the SLC data port, each of which needs a line of room, again with a
-tracker write between each two.
-
-The DRAM read address wait assumes that the memory port gives best-effort
-reads the same turn after 8 urgent ones.
+A best-effort line on a data channel can also be passed by the urgent
+lines of transactions admitted while it waits. At most one transaction is
+admitted per 8-cycle slot and each has at most one line, so the lines ahead
+are the started line, one of each other entry, the ``uC`` urgent lines
+already there and one per slot, and the wait ``W`` satisfies
+``W <= 4 * (E + uC + 1) + W / 2``. For a best-effort cluster line that is
+64 cycles. Where the requester has no time-critical work the channel is
+plain round-robin.
 
 Best-effort requesters
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -339,7 +368,7 @@ case, so the bound is not yet proven for the traffic that causes it.
        so a hand-over adds no cycle beyond the hold terms.
    * - Port buffer read of write data
      - ``S`` (``Wbuf``)
-     - One shared read port with the class arbiter. 13 cycles for an
+     - One shared read port with the class arbiter. 10 cycles for an
        urgent entry in the example above.
    * - Lookup arbitration
      - ``S``, ``H``, ``Hm``, ``B`` (``Wlkp``)
@@ -349,8 +378,8 @@ case, so the bound is not yet proven for the traffic that causes it.
        cycles.
    * - Snoop round issue slot
      - ``S``, ``Hm``, ``B`` (``Wrnd``)
-     - One round per cycle, the class arbiter over 32 own and
-       back-invalidation rounds. 25 cycles.
+     - One round per cycle, the class arbiter over the own and
+       back-invalidation rounds of the 16 entries. 22 cycles.
    * - SLC bank
      - ``S`` (SLC read), ``H`` (SLC write) (``Wslc``)
      - One access per cycle with the class arbiter, every victim read
@@ -396,19 +425,11 @@ case, so the bound is not yet proven for the traffic that causes it.
        token is queued.
    * - DRAM read address issue
      - ``S`` (``War``)
-     - The memory port offers one AR at a time. Time-critical reads go
-       first, round-robin among themselves, then the others. DRAM takes an
-       AR within one cycle of ARVALID (its acceptance rule), and every
-       entry has at most one read, so an AR occupies the channel for at
-       most 2 cycles. A time-critical read waits at most 2 cycles for each
-       other time-critical entry and 1 cycle for an AR already offered,
-       2U - 1 cycles with U time-critical entries in all. A best-effort
-       read can also be passed by reads that arrive while it waits, one
-       per entry admitted meanwhile, which is one per 8-cycle slot. Its
-       wait W satisfies W <= 2 (16 + W / 8), so it is at most 43 cycles.
-       The term checks count ``War`` from the table above (28 cycles for an
-       urgent read in the example, 288 for a best-effort read), which
-       covers both figures.
+     - The memory port offers one AR at a time with the class arbiter.
+       DRAM takes an AR within one cycle of ARVALID (its acceptance rule),
+       and every entry has at most one read, so an AR occupies the channel
+       for at most 2 cycles. One more grant covers a best-effort AR already
+       offered. 22 cycles.
    * - Return path from the write queue
      - ``S`` (DRAM read)
      - The queue returns a whole line to the tracker in one cycle on a path
@@ -419,10 +440,9 @@ case, so the bound is not yet proven for the traffic that causes it.
        cycles of its lookup answer, inside the 46 of the DRAM read.
    * - Response and data channel of the requester
      - ``S`` (``Wch``)
-     - One response and one line at a time per port, round-robin over the
-       entries of the requester, and a started line finishes. A cluster
-       can hold five entries, so a line waits for at most four others, 16
-       cycles.
+     - One response and one line at a time per port, time-critical entries
+       first, and a started line finishes. 12 cycles for a time-critical
+       cluster line, 64 for a best-effort one.
 
 The snoop round and CompAck terms hold only while the clusters keep their
 contracts. A cluster that breaks one costs every other requester at most its
@@ -465,37 +485,51 @@ time-critical host masks, and never a pool entry. Waiting for a free
 time-critical entry of its own happens before eligibility, so it is not
 part of the measured latency, just like waiting for any reserved entry.
 
-Back-invalidation rounds do not shrink with it. Every entry that can
-allocate in the filter can start one, pool entries included, because a
-best-effort cluster read in the pool can evict a time-critical line, and
-that round runs urgent. The table gives the counts for the case where the
-four clusters and the maintenance engine are in the time-critical host
-masks and no AXI port is. Each AXI port in such a mask adds one urgent
+Back-invalidation work does not shrink with it. Every entry that can
+allocate in the filter can start a back-invalidation, pool entries
+included, because a best-effort cluster read in the pool can evict a
+time-critical line, and that work runs urgent. So ``uE`` keeps every entry
+that can hold a cluster read, and only ``uT``, ``uR`` and ``uC`` follow
+``TC_ENTRIES``. Each AXI port in a time-critical host mask adds one urgent
 transaction.
+
+Lowering a field of ``TC_ENTRIES`` only removes urgent contenders, so a
+bound computed for the reset value also holds at 1. The table gives the
+first case of the next section for both values.
 
 .. list-table::
    :header-rows: 1
 
-   * - Admission rule
-     - Urgent transactions
-     - Others per access
-     - Back-invalidation rounds
-   * - Time-critical work allowed in the pool
-     - 12
-     - 11
-     - 11
-   * - Reserved entries only, ``TC_ENTRIES`` at 2 (reset)
+   * - ``TC_ENTRIES``
+     - ``uT``
+     - ``uR``
+     - ``Wrnd``
+     - ``War``
+     - ``Wch``
+     - ``H``
+     - ``Hm``
+     - ``B``
+     - Cluster bound
+   * - 2 for every cluster (reset)
      - 9
-     - 8
-     - 11
-   * - Reserved entries only, ``TC_ENTRIES`` at 1 for every cluster
+     - 20
+     - 22
+     - 22
+     - 12
+     - 140
+     - 129
+     - 108
+     - 846
+   * - 1 for every cluster
      - 5
-     - 4
-     - 11
-
-The bound formula above does not depend on ``TC_ENTRIES``. Lowering a
-limit only removes urgent contenders, so a bound computed for the reset
-value also holds at 1.
+     - 16
+     - 17
+     - 12
+     - 8
+     - 125
+     - 119
+     - 103
+     - 767
 
 The region is looked up before eligibility, so the admission term ``A`` is
 two cycles (the scheduler's register and the tracker's line compare), and
@@ -511,12 +545,13 @@ the maintenance engine, so its longest gap is 16 slots. The engine owns only
 slot 31. For the hn build we take a time-critical shareable region of the
 four clusters and the engine, a best-effort shareable region for each AXI
 port that holds the four clusters, that port and the engine, and a private
-region of each AXI port and the engine. That gives ``uE`` = 12 and ``uR`` =
-23. A cluster in the first region and the engine are urgent there, and the
-AXI ports are best-effort everywhere. The figures are those of the hold
-paths with the reset contracts (snoop 24, CompAck 8). ``S`` is the one with
-write data, because ``BOUND[r]`` must hold for every transaction of the
-requester. A cluster read alone (``S`` = 122) comes to 14 cycles less.
+region of each AXI port and the engine. With ``TC_ENTRIES`` at reset that
+gives the counts of the example in `Contenders`_ (``uT`` = 9, ``uE`` = 12,
+``uR`` = 20). A cluster in the first region and the engine are urgent there,
+and the AXI ports are best-effort everywhere. The figures are those of the
+hold paths with the reset contracts (snoop 24, CompAck 8). ``S`` is the one
+with write data, because ``BOUND[r]`` must hold for every transaction of
+the requester. A cluster read alone (``S`` = 112) comes to 11 cycles less.
 
 .. list-table::
    :header-rows: 1
@@ -533,27 +568,27 @@ requester. A cluster read alone (``S`` = 122) comes to 14 cycles less.
    * - Cluster, time-critical region
      - 63
      - 3
-     - 3 x 365
-     - 351
-     - 334
-     - 136
-     - 1982
+     - 3 x 140
+     - 129
+     - 108
+     - 123
+     - 846
    * - AXI port 0 to 2, best-effort shareable region
      - 63
      - 3
      - 4 x 1059
      - 915
-     - 334
+     - 108
      - 782
-     - 6333
+     - 6107
    * - AXI port 3, same region
      - 127
      - 3
      - 4 x 1059
      - 915
-     - 334
+     - 108
      - 782
-     - 6397
+     - 6171
    * - AXI port 0 to 2, private region
      - 63
      - 3
@@ -565,34 +600,33 @@ requester. A cluster read alone (``S`` = 122) comes to 14 cycles less.
    * - Maintenance engine, time-critical region
      - 255
      - 3
-     - 4 x 365
+     - 4 x 140
      - 0
-     - 334
-     - 351
-     - 2403
+     - 108
+     - 129
+     - 1055
 
-With time-critical work kept out of the pool only the round issue wait
-changes, to 22 cycles with ``TC_ENTRIES`` = 2 or 17 with ``TC_ENTRIES`` = 1.
-``S`` is set by the DRAM path, so only ``B`` moves, to 331 or 326. The
-cluster bound becomes 1979 or 1974, the engine's 2400 or 2395, and that of
-AXI ports 0 to 2 in their shareable region 6330 or 6325 (64 more for port 3).
-
-The best-effort predecessors of an AXI port are the clusters, so their
-``H`` is taken with a cluster's response channel (``E`` = 5), while the
-port's own ``S`` uses ``E`` = 4.
+A predecessor's ``H`` is taken with the longest ``Wch`` of its class over
+the other requesters in the host mask. The best-effort predecessors of an
+AXI port are the clusters, so their ``H`` is taken with a cluster's data
+channel (``E`` = 5, ``uC`` = 2), while the port's own ``S`` uses ``E`` = 4
+and ``uC`` = 0. A best-effort hold is
+set by the drop of an unused way, so the longer best-effort channel wait
+does not change it.
 
 In the pool build without a time-critical region there is no
 back-invalidation, ``g`` = 15 at every arbiter but the SLC data port (143
 there, because of the urgent victim reads), ``Wch`` = 28 and ``P`` = 7. That
-gives ``S`` = 227 with write data, ``H`` = 444 and ``Hm`` = 444, and a bound
-of 3845 cycles for AXI ports 0 to 6 and 3909 for port 7, whose fourth slot
+gives ``S`` = 227 with write data, ``H`` = 345 and ``Hm`` = 329, and a bound
+of 3037 cycles for AXI ports 0 to 6 and 3101 for port 7, whose fourth slot
 goes to maintenance. A time-critical region changes the counts as above.
 
 The table leaves out ``Wp``. A clean to physical storage, from a cluster or
-from the engine, adds ``Wp`` = 180 to the bound of its own requester. Nobody
-else waits for the copy or token it queues, because a read of a queued line
-is answered from the queue. For the engine the service term is its own line operation (``Hm``) and no
-other maintenance operation can be ahead of it.
+from the engine, adds ``Wp`` (`Waits after admission`_) to the bound of its
+own requester. Nobody else waits for the copy or token it queues, because a
+read of a queued line is answered from the queue. For the engine the
+service term is its own line operation (``Hm``) and no other maintenance
+operation can be ahead of it.
 
 ``Hm`` is the longest that one engine line operation holds its line. A
 by-address operation runs the lookup, at most one snoop round to the
@@ -612,15 +646,14 @@ Missed target
 -------------
 
 The requirement for a cluster in the first case is at most 384 cycles, and
-that stays the target. The sound bound is 1982 cycles, so the target is
-missed by 1598 cycles. Most of the gap is room in the memory write queue and
-the victim buffer, which each of ``H``, ``Hm`` and ``B`` can meet once at up
-to 262 cycles. The rest is the contention of 12 urgent entries at every
-shared resource.
+that stays the target. The sound bound is 846 cycles, so the target is
+missed by 462 cycles. The memory write queue no longer adds a room wait to
+the holds, and what remains is the contention of 12 urgent entries at every
+shared resource and a DRAM read inside every hold of the chain.
 
 The cuts below could close part of the gap. Each estimate is for the first
-case from the hold paths, alone and then on top of the rows above it. Only
-the third is built.
+case from the hold paths, alone and then on top of the rows above it. None
+of them is built.
 
 .. list-table::
    :header-rows: 1
@@ -630,66 +663,46 @@ the third is built.
      - Alone
      - Bound after
      - How
-   * - Room in the write queue and the victim buffer kept for urgent lines
-     - 1089
-     - 893
-     - ``Wq`` and ``Wv`` fall to the grant waits (15 and 17).
+   * - Give an unused way back in the fill's own tag write, without a
+       second lookup
+     - 22
+     - 824
+     - The drop path (``t + Wlkp + 4``) leaves ``H``, which falls from 140
+       to 135.
    * - Set write-back that takes no read cycles from the lookup (a second
        array port or banked sets)
-     - 78
-     - 803
+     - 100
+     - 746
      - A lookup grant costs one cycle, so ``Wlkp`` falls from 27 to 14.
-   * - Time-critical transactions in reserved entries only, never the pool
-     - 84
-     - 737
-     - ``uE`` falls to 9 and ``uR`` to 17. Built (`Time-critical
-       entries`_), but the term checks and the bound tables still count the
-       pool entries as urgent, which only overstates the waits.
    * - Round-issue port of its own for back-invalidations
-     - 13
-     - 726
-     - Own rounds no longer wait for back-invalidation rounds, which
+     - 10
+     - 736
+     - Back-invalidation rounds no longer wait for own rounds, which
        shortens ``B``. ``S`` is set by the DRAM path and does not change.
    * - SLC way pinned while a successor waits
-     - 68
-     - 622
+     - 42
+     - 694
      - A successor reads the SLC instead of DRAM, so the snoop round sets
        the settle time of every predecessor after the first.
    * - Forwarding read data beat by beat
-     - 3
-     - 610
-     - The response starts with the first DRAM beat, 3 cycles earlier.
+     - 15
+     - 688
+     - The response starts with the first DRAM beat, 3 cycles earlier on
+       every path that ends in a response.
    * - Releasing the successor at the predecessor's last response beat
      - 0
-     - 610
-     - Removes CompAck (12) from the first hold path, which is never the
-       longest here.
+     - 682
+     - Removes CompAck (12) from the first hold path, which is the longest
+       only once the cuts above are in.
 
-With all of them the first case still comes to about 610 cycles, so
-meeting 384 also needs fewer urgent contenders per resource or fewer
-shared resources on the path of a read.
-
-The waits that set ``H`` today are the two rooms. The longest hold path is
-the write into the write queue (``t + Wq + 5`` = 365), then the victim read
-before an SLC write (314). Each can leave the hold path by a change of
-structure.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 54 30
-
-   * - Wait
-     - Change
-     - Estimate for the first case
-   * - ``Wq``
-     - Hand the line on once its write is granted at the queue port, and
-       serve the successor from the entry's buffer until the line is in the
-       queue, with the same compare that the victim buffer uses
-     - ``H`` 314, ``Hm`` 314, ``B`` 109, bound about 1570
-   * - ``Wv``
-     - Let the lookup fill only a clean way, or not fill, while the victim
-       buffer has no room, so no fill waits for a victim read
-     - with the row above, ``H`` 149, ``Hm`` 135, bound about 890
+With all of them the first case still comes to about 682 cycles. The
+structure of the chain is the limit. With every arbitration wait at zero
+the hold paths give ``H`` = 67, ``Hm`` = 63, ``B`` = 47 and ``S`` = 55, and
+the first case still comes to 432 cycles, because
+each of the three predecessors makes its own lookup and DRAM read. Meeting
+384 therefore needs a successor on a chain to take the line from its
+predecessor's entry, without a DRAM read of its own, or fewer transactions
+counted ahead of a time-critical one.
 
 Directed worst case
 -------------------
@@ -701,17 +714,16 @@ takes cluster 3's dirty copy to the write queue, a back-invalidation of L
 answered in the contract's last cycle, and a ReadUnique of L from each of
 clusters 1, 2 and 3. Every DRAM read takes exactly 40 cycles, every snoop is
 answered at the contract's edge and every CompAck comes after exactly 8
-cycles. ``make test`` measures 290 cycles (``MAX_LATENCY``) against a bound
-of 1968 for a read.
+cycles. ``make test`` measures 248 cycles (``MAX_LATENCY``) against a bound
+of 835 for a read.
 
 The case reaches every term, but none of them near its figure. The chain
 ahead is admitted during our own slot wait, so ``W`` and the chain overlap
-by about 70 cycles. Each predecessor holds L for 61 cycles against ``H`` =
-365, because admissions come once per 8-cycle slot and no more than two
-releases line up in one cycle, so no wait after release comes near its
-figure. Under the slot budget the write queue drains faster than it fills,
-so ``Wq`` and ``Wv`` are never approached. Most of the gap comes from
-counting every contender at every resource at once.
+by about 70 cycles. Each predecessor holds L for about 61 cycles against
+``H`` = 140, because admissions come once per 8-cycle slot and no more than
+two releases line up in one cycle, so no wait after release comes near its
+figure. Most of the gap comes from counting every contender at every
+resource at once.
 
 Across a table swap
 -------------------
@@ -729,7 +741,7 @@ that becomes eligible one cycle after slot 24 started (cycle 193 of the last
 old frame) finds no more cluster 0 slots in that frame, and its first new
 slot is slot 7 of the next frame, at cycle 256 + 56 = 312. It waits 119
 cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) - 1 = 119 instead of
-63, and the bound for the first case above becomes 2038.
+63, and the bound for the first case above becomes 902.
 
 A requester that owns no slot in the new table has no bound under it. Its
 transactions are admitted only in reclaimed slots.
@@ -747,9 +759,11 @@ Software computes ``BOUND[r]`` from the formula for every requester that
 owns slots.
 
 1. Take ``W(r)`` from the active table.
-2. Count ``uE`` and ``uR`` from the host masks of the time-critical
-   regions, and take the waits of the urgent class for a time-critical
-   region and of the best-effort class for the others.
+2. Count ``uT``, ``uE``, ``uR`` and ``uC`` from the host masks of the
+   time-critical regions and from ``TC_ENTRIES``, and take the waits of the
+   urgent class for a time-critical region and of the best-effort class for
+   the others. Before a field of ``TC_ENTRIES`` is raised, every bound is
+   raised to its value for the new field first.
 3. Over the regions that ``r`` can reach, take the largest count of other
    clusters and AXI ports in a host mask as ``P(r)``.
 4. Add ``Hm`` if the engine is in one of those host masks, and ``B`` if one
@@ -905,7 +919,7 @@ snoop already supplied, and its own back-invalidation. The
 back-invalidation first waits for the victim line's chain, whose entry
 ahead can be of either class. So ``R`` is ``H`` of the entry's class, or
 ``Wlkp + 3 + H + B`` with the longer ``H`` of the two classes for an entry
-that can start a back-invalidation. Under the reset table that is 1423
+that can start a back-invalidation. Under the reset table that is 1197
 cycles for a cluster and 1059 for an AXI port. It is a design figure like
 the terms above.
 
