@@ -389,11 +389,15 @@ module slh_mem_port
 
   // A queue smaller than the budget needs, as in the unit testbench, is not
   // checked for room
+  `SLH_COVER(WriteMeetsItsVictim, wr_valid_i && wr_victim_match)
+
   if (WriteDepth >= BudgetMaxLines) begin : gen_room_checks
     `SLH_ASSERT(QueueTakesTrackerLine,
                 armed_q && !rule_broken && budget_left && wr_valid_i |-> wr_ready_o)
     `SLH_ASSERT(QueueTakesVictim,
                 armed_q && !rule_broken && budget_left && victim_valid_i |-> victim_ready_o)
+    `SLH_ASSERT(OccupancyWithinBudget,
+                armed_q && !rule_broken && budget_left |-> 32'(wq_count_q) <= BudgetMaxLines)
   end
   `SLH_ASSERT(AwOutstandingBelowDramLimit, 32'(wq_count_q) - 32'(wq_unsent_aw_q) <= 16)
   `SLH_COVER(QueueBeyondHalf, armed_q && (32'(wq_count_q) > WriteDepth / 2))

@@ -147,20 +147,33 @@ module slh_mem_reads
       victim_line_valid_i, victim_line_i, check_line
   ) || (victim_push_i && (victim_push_line_i == check_line));
 
-  // Reads waiting for the return path, lowest entry first
+  // Reads waiting for the return path, lowest entry first. A read whose line
+  // has had its B goes ahead of the others, because its slot is free and the
+  // queue tail stops at it until the read is served.
   logic   serve_wait_valid;
   entry_t serve_wait_entry;
+  logic   serve_freed_valid;
+  entry_t serve_freed_entry;
 
   always_comb begin
     slot_held_o = '0;
     serve_wait_valid = 1'b0;
     serve_wait_entry = '0;
+    serve_freed_valid = 1'b0;
+    serve_freed_entry = '0;
     for (int e = NumEntries - 1; e >= 0; e--) begin
       if (state_q[e] == ReadServe) begin
         slot_held_o[slot_q[e]] = 1'b1;
         serve_wait_valid = 1'b1;
         serve_wait_entry = entry_t'(e);
+        if (!wq_valid_i[slot_q[e]]) begin
+          serve_freed_valid = 1'b1;
+          serve_freed_entry = entry_t'(e);
+        end
       end
+    end
+    if (serve_freed_valid) begin
+      serve_wait_entry = serve_freed_entry;
     end
   end
 

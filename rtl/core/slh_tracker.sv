@@ -768,6 +768,23 @@ module slh_tracker
     end
   end
 
+  // The urgent-first port keeps each line's writes in age order only while no
+  // two writes of one line wait at it together
+  logic same_line_writes;
+
+  always_comb begin
+    same_line_writes = 1'b0;
+    for (int a = 0; a < NumEntries; a++) begin
+      for (int b = a + 1; b < NumEntries; b++) begin
+        if (mem_wr_req[a] && mem_wr_req[b] && (mem_wr[a].line == mem_wr[b].line)) begin
+          same_line_writes = 1'b1;
+        end
+      end
+    end
+  end
+
+  `SLH_ASSERT(OneWritePerLineAtPort, !same_line_writes)
+
   for (genvar e = 0; e < NumEntries; e++) begin : gen_bound
     logic [7:0] entry_limit;
     logic [7:0] slc_limit;

@@ -478,12 +478,17 @@ package slh_pkg;
     line_t  data;
   } slc_data_rsp_t;
 
-  // Memory write queue in lines, and the longest wait of a clean to physical
-  // storage for the writes queued ahead of it: the W beats of a full queue,
-  // the last B, its own completion and those of the other cleans ahead. The
-  // queue holds at most 50 lines under the slot budget, so 64 never refuses.
+  // Memory write queue. Under the slot budget it holds at most two lines for
+  // every tracker entry and four in the victim path from the last cycle with
+  // no line waiting for its AW, two for the slot in progress, one for the AW
+  // behind, and 11 lines between AW and B, so 64 lines never refuse one.
+  localparam int unsigned MemWriteMaxLines = 2 * NumEntries + 4 + 2 + 1 + 11;
   localparam int unsigned MemWriteDepth = 64;
-  localparam int unsigned MemPersistWaitCycles = 4 * MemWriteDepth + 40 + 1 + 11;
+
+  // Longest wait of a clean to physical storage for the writes queued ahead
+  // of it: their W beats, the last B, its own completion and those of the
+  // other cleans ahead
+  localparam int unsigned MemPersistWaitCycles = 4 * MemWriteMaxLines + 40 + 1 + 11;
 
   // Tracker to memory port
   typedef struct packed {
