@@ -1393,22 +1393,62 @@ read is in flight from the first cycle of its ARVALID to the cycle of its
 last R handshake, and a write from the first cycle of its AWVALID to the
 cycle of its B handshake, both ends included. If the controller is slower,
 every result is still correct, but the latency bounds no longer hold and
-the write queue can fill. A full write queue stalls the SLC victim path and the tracker's
-writes, and with them the transactions that need a victim or a write.
+the write queue can fill (see `Memory write queue`_).
 
 Memory write queue
 ~~~~~~~~~~~~~~~~~~
 
-Every line on its way to DRAM passes one in-order write queue of 32 whole
+Every line on its way to DRAM passes one in-order write queue of 64 whole
 lines: SLC victims, dirty back-invalidation data that misses the SLC, the
 copy of a clean to physical storage, and IO and cluster writes that find no
 SLC way. A write never leaves a partial line in the queue, because a
 partial IO write is merged into the whole line first (see `Partial
 writes`_). The queue issues AW and W in queue order, and a line leaves the
-queue at its B. In a cycle where the tracker and the victim buffer both
-deliver a line, the tracker's line is queued first. AW runs at most one
-line ahead of the W burst in progress, so W beats follow their AW closely
-and a write's B can come within the 40 cycles of the rule above.
+queue at its B. It takes a line from the tracker and one from the SLC
+victim buffer in the same cycle, the tracker's line first in queue order.
+AW runs at most one line ahead of the W burst in progress, so while lines
+wait their W bursts follow each other without a gap, and a write's B can
+come within the 40 cycles of the rule above.
+
+The tracker's writes reach the queue through one port that grants
+time-critical work first. Work of a back-invalidation is time critical in
+every entry. After 8 such grants in a row with other work waiting, the
+next grant goes to the other work. This never reorders the writes of one
+line, because an entry hands its line on only once its write is in the
+queue, so two writes of one line are never at the port together.
+
+The queue is sized so that it never refuses a line while DRAM keeps the
+rules above and the snoop contract holds. We count from the last cycle in
+which no queued line waited for its AW:
+
+* An admitted transaction puts at most two lines into the queue: one SLC
+  victim or one line of its own (a write that gets no SLC way, dirty snoop
+  data without an SLC target, an SLC clean's dirty line or the copy of a
+  clean to physical storage), and one dirty back-invalidated line that
+  misses the SLC. A retried lookup has written nothing. A persist token
+  takes no room.
+* At that cycle the 16 tracker entries owe at most 32 lines, and at most 4
+  more sit in the victim read stages and buffer.
+* At most one transaction is admitted per 8-cycle slot, so two lines per
+  slot follow, plus two for the slot in progress.
+* While lines wait, one leaves W every 4 cycles, which matches the budget
+  of two lines per slot, so at most 39 lines wait for their AW.
+* The AW of a line can start only after the W burst two lines ahead of it
+  has ended, so the AWs of at most 11 lines started within the last 40
+  cycles. Every older line has had its B.
+
+So the queue holds at most 50 lines. For example, with every tracker entry
+holding a transaction that owes a victim and a back-invalidated line, and
+all of them releasing their lines within a few cycles, 36 lines arrive
+behind 11 that wait for their B, and the slots that follow bring lines no
+faster than W drains them. The 11 writes in flight also stay
+below the controller's limit of 16.
+
+When a snoop times out, the transaction writes its dirty data to memory
+and may allocate a filter entry again, so it can put up to four lines into
+the queue. A slower controller also drains the queue more slowly. In both
+cases a full queue stalls the SLC victim path and the tracker's writes,
+results stay correct, and the latency bounds do not hold.
 
 A queued write never waits for a read. A read that finds its line queued is
 never sent to DRAM, and a line that enters the queue also answers every
@@ -1432,7 +1472,10 @@ it reaches the queue, which takes at most the victim buffer's four lines
 plus the read stages. The queue returns a line to the tracker whole, in one
 cycle, on a path of its own, so DRAM read data is never held back by it.
 When several reads are ready in the same cycle, those that already waited
-go first, lowest tracker entry first, one line per cycle.
+go first, one line per cycle. Among them a read whose line has already had
+its B goes first, because the queue keeps that line's slot until the read
+is served and the tail cannot pass it. Otherwise the lowest tracker entry
+goes first.
 
 Clean to physical storage
 ~~~~~~~~~~~~~~~~~~~~~~~~~

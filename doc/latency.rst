@@ -387,24 +387,25 @@ case, so the bound is not yet proven for the traffic that causes it.
        full, so it never holds another access. 17 cycles.
    * - Room for an SLC victim
      - ``H``, ``Hm`` (``Wv``)
-     - A victim read waits until the victim buffer has room, which comes
-       when its oldest line enters the write queue. 262 cycles.
+     - None under the slot budget, because the queue takes every victim in
+       the cycle it reaches the buffer. ``Wv`` is the grant at the SLC data
+       port and the cycle after it, 18 cycles.
    * - Room in the write queue
      - ``H``, ``Hm``, ``B`` (``Wq``)
-     - A tracker write waits for its round-robin grant and for a free line
-       in the queue, taking turns with the victim buffer. 242 cycles.
+     - None under the slot budget. A tracker write waits for its grant at
+       the urgent-first port only, 13 cycles. A write that meets a victim
+       of its own line in the victim path would wait for it, but the
+       entry that evicted the line keeps it until the victim read is
+       granted, and the line's next transaction needs its lookup before it
+       can write, by which time the victim is in the queue.
    * - Victim in the SLC victim buffer
      - ``S`` (DRAM read)
      - A read of a line that is on its way from the SLC to the write queue
        waits until the line is in the queue and is then answered from it.
-       The two read stages and the four buffer slots move one line per
-       cycle while the queue has room, so the wait is at most 6 cycles,
-       plus the return path below. This fits in the 46 cycles of the DRAM
-       read. The queue drains one line per 4 cycles, as fast as the slot
-       budget of two line writes per 8 cycles fills it, and no write waits
-       for a read, so it has room unless writes arrive in a burst of more
-       than about 21 lines beyond the 11 that wait for their B at the
-       budget.
+       The victim reaches the queue three cycles after its read grant,
+       because the queue takes it in the cycle it reaches the buffer, so
+       the wait is at most 3 cycles, plus the return path below. This fits
+       in the 46 cycles of the DRAM read.
    * - Write queued for the line
      - Nothing
      - The write queue holds whole lines only. A partial IO write merges
@@ -415,12 +416,13 @@ case, so the bound is not yet proven for the traffic that causes it.
    * - Write queue ahead of a clean to physical storage
      - ``Wp``, for its own requester
      - The clean completes in the cycle after every write queued ahead of
-       it has its B. The queue holds at most 32 lines, no write waits for a
-       read, AW runs at most one line ahead of the W burst in progress, and
-       W takes 4 cycles per line, so the last B comes within 4 x 32 + 40
-       cycles. Completions leave one per cycle, and at most 11 other cleans
-       (one per other entry that can hold a cluster or engine transaction)
-       can complete ahead. ``Wp`` = 128 + 40 + 1 + 11 = 180 cycles. Nobody
+       it has its B. Under the slot budget the queue holds at most 50
+       lines, no write waits for a read, AW runs at most one line ahead of
+       the W burst in progress, and W takes 4 cycles per line, so the last
+       B comes within 4 x 50 + 40 cycles. Completions leave one per cycle,
+       and at most 11 other cleans (one per other entry that can hold a
+       cluster or engine transaction) can complete ahead. ``Wp`` = 200 + 40
+       + 1 + 11 = 252 cycles. Nobody
        else waits for it, because the line is handed on once the copy or
        token is queued.
    * - DRAM read address issue
