@@ -31,7 +31,8 @@ async def test_latency_urgent_io(dut):
     AXI ports as urgent contenders and as predecessors on a line."""
     env = await start(dut, regions=regions(), seed=151, watchdog=CYCLES + 40_000)
     env.track_model = False
-    urgent_entries, urgent_rounds = contenders(env.model.regions)
+    counts = contenders(env.model.regions)
+    urgent_entries, urgent_rounds = counts.entries, counts.rounds
     if urgent_entries != 16:
         env.fail(f"the region table gives {urgent_entries} urgent entries, not all 16")
     checker = LatencyChecker(env)

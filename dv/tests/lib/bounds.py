@@ -22,14 +22,14 @@ class Terms:
     write: int = 5
     buffer_read: int = 1
     drop: int = 4
-    # The first line leaves the write queue within 87 cycles, every later one within 5 more
-    queue_first: int = 87
-    queue_line: int = 5
     # A best-effort request gets the turn after this many urgent grants
     urgent_run: int = 8
+    # Two victim read stages and four victim buffer slots ahead of a
+    # tracker write of the same line
+    victim_path: int = 6
     # Wp, the wait of a clean to physical storage for the writes queued
     # ahead of its copy or token, in its own requester's bound
-    write_queue_wait: int = 180
+    write_queue_wait: int = 252
 
 
 TERMS = Terms()
@@ -105,18 +105,47 @@ def swap_wait(old, new, requester):
     return max(waits, default=None)
 
 
-def contenders(regions, build=HN):
-    """(uE, uR): urgent entries and urgent snoop rounds, counted from the
-    host masks of the time-critical regions."""
-    critical = [region for region in regions if enabled(region) and region.time_critical]
+# TC_ENTRIES at reset: two time-critical transactions for every cluster
+RESET_TC_ENTRIES = 2
+
+
+def time_critical_hosts(regions):
+    mask = 0
+    for region in regions:
+        if enabled(region) and region.time_critical:
+            mask |= hosts_of(region)
+    return mask
+
+
+def own_urgent(requester, regions, build=HN, tc_entries=None):
+    """uC(r): the time-critical transactions r can hold, its field of
+    TC_ENTRIES within its reserved entries, or 0 outside every
+    time-critical host mask."""
+    if not (time_critical_hosts(regions) >> requester) & 1 or requester not in build.reserved:
+        return 0
+    limit = (tc_entries or {}).get(requester, RESET_TC_ENTRIES)
+    return min(limit, len(build.reserved[requester]))
+
+
+@dataclass(frozen=True)
+class Contenders:
+    entries: int
+    rounds: int
+    addresses: int
+    transactions: int
+
+
+def contenders(regions, build=HN, tc_entries=None):
+    """uE, uR, uA and uT (Contenders), counted from the host masks of the
+    time-critical regions and the fields of TC_ENTRIES."""
+    hosts = time_critical_hosts(regions)
     own = set()
-    for region in critical:
-        for requester, entries in build.reserved.items():
-            if (hosts_of(region) >> requester) & 1:
-                own.update(entries)
-    if critical:
-        own.update(build.pool)
-    return len(own | set(build.cluster_entries)), len(own) + len(build.cluster_entries)
+    for requester, entries in build.reserved.items():
+        if (hosts >> requester) & 1:
+            own.update(entries)
+    transactions = sum(own_urgent(requester, regions, build, tc_entries) for requester in build.reserved)
+    return Contenders(len(own | set(build.cluster_entries)), transactions + len(build.cluster_entries),
+                      transactions, transactions)
 
 
 @dataclass(frozen=True)
@@ -130,40 +159,70 @@ class Waits:
     victim: int
 
 
-def queue_time(lines, terms=TERMS):
-    """Q(k): until k lines have left the memory write queue."""
-    return terms.queue_first + terms.queue_line * (lines - 1)
-
-
 def turns(count, terms=TERMS):
     """b(n): best-effort turns that fall into n urgent grants."""
-    return 1 + count // terms.urgent_run
+    return 1 + max(count, 0) // terms.urgent_run
 
 
-def class_waits(urgent, regions, build=HN, terms=TERMS):
-    """The waits of one class (Arbitration after admission, Waits of each
+def urgent_grants(count, terms=TERMS):
+    """Grants ahead of an urgent request among count urgent contenders."""
+    others = max(count - 1, 0)
+    return others + turns(others, terms)
+
+
+def class_waits(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
+    """The waits of one class at the shared resources (Waits of each
     class). Every entry can make an urgent victim read at the SLC data
-    port, and a tracker write waits for one write of each other entry with
-    a victim line between each two."""
-    entries, rounds = contenders(regions, build)
-    others = NUM_ENTRIES - 1
-    victim_grants = others + turns(others, terms)
-    queue = queue_time(2 * NUM_ENTRIES, terms)
-    victim = queue_time(2 * (victim_grants + 1), terms)
+    port. A best-effort request waits for 8 urgent grants before each grant
+    of another entry where any request can be urgent there. A tracker write
+    also waits for a victim of its own line still in the victim path."""
+    counts = contenders(regions, build, tc_entries)
+    slc = urgent_grants(NUM_ENTRIES, terms)
+    victim = slc + 1
     if urgent:
-        grants = entries - 1 + turns(entries - 1, terms)
-        round_grants = rounds - 1 + turns(rounds - 1, terms)
-        return Waits(grants, 2 * grants + 1, round_grants, victim_grants, 2 * (grants + 1), queue, victim)
+        grants = urgent_grants(counts.entries, terms)
+        transactions = urgent_grants(counts.transactions, terms)
+        return Waits(transactions, 2 * grants + 1, urgent_grants(counts.rounds, terms), slc,
+                     2 * (transactions + 1), grants + terms.victim_path, victim)
+    others = NUM_ENTRIES - 1
     best_effort = (terms.urgent_run + 1) * (others + 1) - 1
-    grants = best_effort if entries else others
-    return Waits(grants, 2 * grants + 1, grants, best_effort, 2 * (grants + 1), queue, victim)
+
+    def grants(count):
+        return best_effort if count else others
+    entries = grants(counts.entries)
+    return Waits(grants(counts.transactions), 2 * entries + 1, grants(counts.rounds), best_effort,
+                 2 * (grants(counts.transactions) + 1), entries + terms.victim_path, victim)
+
+
+def channel_wait(urgent, requester, regions, build=HN, terms=TERMS, tc_entries=None):
+    """Wch of a requester's response and data channel. An urgent line waits
+    for the started line and one of each other time-critical entry of the
+    requester, with the turns. A best-effort line is also passed by urgent
+    lines of transactions admitted while it waits, one per slot, which is
+    where 8 x (E + uC + 1) comes from. Without time-critical work the
+    channel is round-robin."""
+    count = own_urgent(requester, regions, build, tc_entries)
+    entries = build.entries(requester)
+    if not count:
+        return 4 * (entries - 1)
+    if urgent:
+        return 4 * (count + turns(count - 1, terms))
+    return 8 * (entries + count + 1)
+
+
+def longest_channel(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
+    """The longest Wch over the requesters that can hold a transaction of
+    the class, for predecessors whose requester is not known."""
+    requesters = [requester for requester in build.reserved
+                  if not urgent or own_urgent(requester, regions, build, tc_entries)]
+    return max((channel_wait(urgent, requester, regions, build, terms, tc_entries) for requester in requesters),
+               default=0)
 
 
 @dataclass(frozen=True)
 class Hold:
-    """Settle time, S, H and Hm of one class, for one requester's response
-    channel. S and settle are without write data, S_data and settle_data
-    with it."""
+    """Settle time, S, H and Hm of one class, for one response channel. S
+    and settle are without write data, S_data and settle_data with it."""
     settle: int
     settle_data: int
     service: int
@@ -172,12 +231,12 @@ class Hold:
     maintenance_hold: int
 
 
-def hold_paths(waits, channel_entries, terms=TERMS):
-    """Hold paths of the latency bound section."""
+def hold_paths(waits, channel, terms=TERMS):
+    """Hold paths of the latency bound section, with channel the Wch of the
+    response channel."""
     settle = waits.lookup + terms.lookup + max(waits.round + terms.snoop_round, waits.address + terms.dram_read,
                                                waits.slc + terms.slc_read)
     settle_data = settle + waits.buffer + terms.buffer_read
-    channel = 4 * (channel_entries - 1)
 
     def paths(start):
         return (max(start, waits.lookup + terms.lookup + waits.victim) + waits.slc + terms.write,
@@ -190,11 +249,11 @@ def hold_paths(waits, channel_entries, terms=TERMS):
     return Hold(settle, settle_data, service, service_data, hold, max((service,) + paths(settle)))
 
 
-def back_invalidation(regions, build=HN, terms=TERMS):
+def back_invalidation(regions, build=HN, terms=TERMS, tc_entries=None):
     """B, always of the urgent class, or 0 where nothing can back-invalidate."""
     if not build.cluster_entries:
         return 0
-    waits = class_waits(True, regions, build, terms)
+    waits = class_waits(True, regions, build, terms, tc_entries)
     return (waits.round + terms.snoop_round + waits.lookup + terms.lookup + max(waits.slc, waits.queue)
             + terms.write)
 
@@ -217,26 +276,25 @@ class LineBound:
                 + self.back_invalidation + self.service + self.write_queue_wait)
 
 
-def longest_channel(build):
-    return max(build.entries(requester) for requester in build.reserved)
-
-
-def line_terms(requester, region, regions, wait, build=HN, terms=TERMS, write_data=True, write_queue=False):
+def line_terms(requester, region, regions, wait, build=HN, terms=TERMS, write_data=True, write_queue=False,
+               tc_entries=None):
     """Terms of L(r) for a transaction on a line of region. Predecessors
     count with the longest hold of their class over every requester's
     response channel. No other maintenance operation can be ahead of one of
     the engine's own, and its service is its own line operation."""
     urgent = bool(region.time_critical)
-    waits = class_waits(urgent, regions, build, terms)
+    waits = class_waits(urgent, regions, build, terms, tc_entries)
     hosts = hosts_of(region)
-    own = hold_paths(waits, build.entries(requester), terms)
-    predecessor = hold_paths(waits, longest_channel(build), terms)
-    engine = hold_paths(waits, build.entries(build.maintenance), terms)
+
+    def hold(who):
+        return hold_paths(waits, channel_wait(urgent, who, regions, build, terms, tc_entries), terms)
+    own = hold(requester)
+    predecessor = hold_paths(waits, longest_channel(urgent, regions, build, terms, tc_entries), terms)
     others = bin(hosts & build.peers & ~(1 << requester)).count("1")
     maintenance = 0
     if (hosts >> build.maintenance) & 1 and requester != build.maintenance:
-        maintenance = engine.maintenance_hold
-    back = back_invalidation(regions, build, terms) if region.shareable else 0
+        maintenance = hold(build.maintenance).maintenance_hold
+    back = back_invalidation(regions, build, terms, tc_entries) if region.shareable else 0
     if requester == build.maintenance:
         service = own.maintenance_hold
     else:
@@ -256,7 +314,7 @@ class Refused:
 
 
 def line_bound(requester, region, table, regions=None, build=HN, terms=TERMS, write_data=True,
-               write_queue=False, wait=None):
+               write_queue=False, wait=None, tc_entries=None):
     """L(r) for a transaction on a line of region (None for a refused
     access), or None when the requester owns no slot. regions is the whole
     region table the contenders are counted from, region alone when not
@@ -267,10 +325,11 @@ def line_bound(requester, region, table, regions=None, build=HN, terms=TERMS, wr
     if region is None:
         region = Refused(1 << requester)
     regions = [region] if regions is None else regions
-    return line_terms(requester, region, regions, wait, build, terms, write_data, write_queue).total
+    return line_terms(requester, region, regions, wait, build, terms, write_data, write_queue, tc_entries).total
 
 
-def register_bound(requester, regions, table, build=HN, terms=TERMS, write_queue_regions=(), wait=None):
+def register_bound(requester, regions, table, build=HN, terms=TERMS, write_queue_regions=(), wait=None,
+                   tc_entries=None):
     """BOUND[r] as software programs it: the worst region the requester can
     reach, with write data, or a refused access when it reaches none."""
     wait = slot_wait(table, requester) if wait is None else wait
@@ -279,22 +338,23 @@ def register_bound(requester, regions, table, build=HN, terms=TERMS, write_queue
     reachable = [(index, region) for index, region in enumerate(regions)
                  if enabled(region) and (hosts_of(region) >> requester) & 1]
     if not reachable:
-        return line_bound(requester, None, table, regions, build, terms, wait=wait)
-    return max(line_terms(requester, region, regions, wait, build, terms,
-                          write_queue=index in write_queue_regions).total for index, region in reachable)
+        return line_bound(requester, None, table, regions, build, terms, wait=wait, tc_entries=tc_entries)
+    return max(line_terms(requester, region, regions, wait, build, terms, write_queue=index in write_queue_regions,
+                          tc_entries=tc_entries).total for index, region in reachable)
 
 
-def retire_allowance(requester, regions, build=HN, terms=TERMS):
+def retire_allowance(requester, regions, build=HN, terms=TERMS, tc_entries=None):
     """R: how long an entry may stay busy after its last response beat. H of
     the classes the requester can use, or for an entry that can start a
     back-invalidation the lookup, the longer H of the two classes and B."""
     reachable = [region for region in regions if enabled(region) and (hosts_of(region) >> requester) & 1]
-    channel = longest_channel(build)
+
+    def hold(urgent):
+        waits = class_waits(urgent, regions, build, terms, tc_entries)
+        return hold_paths(waits, longest_channel(urgent, regions, build, terms, tc_entries), terms).hold
     classes = {bool(region.time_critical) for region in reachable} or {True, False}
-    holds = [hold_paths(class_waits(urgent, regions, build, terms), channel, terms).hold for urgent in classes]
     if requester in build.reserved and set(build.reserved[requester]) & set(build.cluster_entries):
-        longer = max(hold_paths(class_waits(urgent, regions, build, terms), channel, terms).hold
-                     for urgent in (True, False))
-        lookup = class_waits(True, regions, build, terms).lookup
-        return lookup + terms.lookup + longer + back_invalidation(regions, build, terms)
-    return max(holds)
+        lookup = class_waits(True, regions, build, terms, tc_entries).lookup
+        return (lookup + terms.lookup + max(hold(True), hold(False))
+                + back_invalidation(regions, build, terms, tc_entries))
+    return max(hold(urgent) for urgent in classes)
