@@ -203,12 +203,14 @@ class ClusterPins:
 class LatencyChecker:
     """Measures every cluster and AXI transaction at the pins and checks it
     against the bound of its line under the given schedule table. The bound
-    of a line in one of write_queue_regions includes Wp."""
+    of a line in one of write_queue_regions includes Wp. terms carries the
+    contracts the test programs, when they differ from the reset values."""
 
-    def __init__(self, env, table=None, write_queue_regions=()):
+    def __init__(self, env, table=None, write_queue_regions=(), terms=TERMS):
         self.env = env
         self.table = reset_table() if table is None else list(table)
         self.write_queue_regions = set(write_queue_regions)
+        self.terms = terms
         self.ports = [AxiPins(env, port) for port in range(NUM_IO_PORTS)]
         self.clusters = [ClusterPins(env, cluster) for cluster in range(NUM_CLUSTERS)]
         env.request_listeners.append(self.request_sent)
@@ -247,12 +249,12 @@ class LatencyChecker:
         regions = self.env.model.regions
         index, region = self.env.model.region_for(line)
         if region is None or not (region.host_mask >> requester) & 1:
-            return line_bound(requester, None, self.table, regions)
-        return line_bound(requester, region, self.table, regions, write_data=write_data,
+            return line_bound(requester, None, self.table, regions, terms=self.terms)
+        return line_bound(requester, region, self.table, regions, terms=self.terms, write_data=write_data,
                           write_queue=index in self.write_queue_regions)
 
     def retire_allowance(self, requester):
-        return retire_allowance(requester, self.env.model.regions)
+        return retire_allowance(requester, self.env.model.regions, terms=self.terms)
 
     def cluster_rows(self, since):
         """The monitor counts from eligibility to one cycle before the last
@@ -365,7 +367,8 @@ class LatencyChecker:
     async def program_bounds(self, regions, requesters=range(NUM_REQUESTERS)):
         regs = self.env.regs
         for requester in requesters:
-            bound = register_bound(requester, regions, self.table, write_queue_regions=self.write_queue_regions)
+            bound = register_bound(requester, regions, self.table, terms=self.terms,
+                                   write_queue_regions=self.write_queue_regions)
             await regs.write(BOUND + 0x10 * requester, bound or 0)
 
     async def check_monitors(self):
