@@ -22,6 +22,7 @@ module slh_tracker
     input logic            [7:0] snoop_timeout_i,
     input logic            [7:0] compack_timeout_i,
     input requester_mask_t       urgent_hosts_i,
+    input tc_entries_t           tc_entries_i,
     input stamp_t                now_i,
 
     // Admission
@@ -156,7 +157,9 @@ module slh_tracker
   assign adm_error = !adm_i.region.hit || !adm_i.region.host_ok || (adm_i.req.op == OpIllegal);
 
   // Classes. The region's time-critical bit rides on every lookup request of
-  // the entry, and back-invalidation work is urgent in any entry.
+  // the entry, and back-invalidation work is urgent in any entry. Buffer
+  // reads and responses belong to the transaction alone, so they take its own
+  // class.
   entry_mask_t own_urgent;
   entry_mask_t urgent;
 
@@ -184,7 +187,7 @@ module slh_tracker
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (buf_req),
-      .urgent_i     (urgent),
+      .urgent_i     (own_urgent),
       .advance_i    (1'b1),
       .grant_o      (buf_arb_grant),
       .grant_index_o(buf_arb_index),
@@ -464,6 +467,7 @@ module slh_tracker
         .snoop_timeout_i    (snoop_timeout_i),
         .compack_timeout_i  (compack_timeout_i),
         .urgent_hosts_i     (urgent_hosts_i),
+        .tc_entries_i       (tc_entries_i),
         .alloc_i            (alloc_valid_i && (alloc_entry_i == entry_t'(e))),
         .adm_valid_i        (adm_valid_i && (adm_i.entry == entry_t'(e))),
         .adm_i              (adm_i),
@@ -569,6 +573,7 @@ module slh_tracker
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .requester_i     (requester),
+      .urgent_i        (own_urgent),
       .rsp_req_i       (rsp_req),
       .rsp_i           (rsp),
       .rsp_grant_o     (rsp_grant),
@@ -717,9 +722,7 @@ module slh_tracker
             mem_wr_grant[e] || (urgent[e] != urgent_q[e])
         );
         buf_wait_q[e] <= waited(
-            buf_wait_q[e],
-            buf_req[e] && !buf_grant[e],
-            !buf_req[e] || buf_grant[e] || (urgent[e] != urgent_q[e])
+            buf_wait_q[e], buf_req[e] && !buf_grant[e], !buf_req[e] || buf_grant[e]
         );
         rsp_wait_q[e] <= waited(
             rsp_wait_q[e], rsp_req[e] && !rsp_grant[e], !rsp_req[e] || rsp_grant[e]
@@ -789,17 +792,19 @@ module slh_tracker
     logic [7:0] entry_limit;
     logic [7:0] slc_limit;
     logic [7:0] round_limit;
+    logic [7:0] own_limit;
 
     assign entry_limit = urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
     assign slc_limit   = slc_urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
     assign round_limit = own_urgent[e] ? 8'(UrgentRoundWaitLimit) : 8'(RelaxedWaitLimit);
+    assign own_limit   = own_urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
 
     `SLH_ASSERT(LookupGrantBounded, lookup_wait_q[e] <= entry_limit)
     `SLH_ASSERT(RoundGrantBounded, round_wait_q[e] <= round_limit)
     `SLH_ASSERT(BackInvalRoundGrantBounded, bi_round_wait_q[e] <= 8'(UrgentRoundWaitLimit))
     `SLH_ASSERT(SlcGrantBounded, slc_wait_q[e] <= slc_limit)
     `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] <= entry_limit)
-    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= entry_limit)
+    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= own_limit)
     `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < 8'(ResponseWaitLimit))
     `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] < 8'(DataWaitLimit))
     `SLH_ASSERT(TwoQueueLinesPerTransaction, !round_late_q[e] |-> queue_lines_q[e] <= 2'd2)

@@ -24,6 +24,7 @@ module slh_tracker_entry
     input logic            [7:0] snoop_timeout_i,
     input logic            [7:0] compack_timeout_i,
     input requester_mask_t       urgent_hosts_i,
+    input tc_entries_t           tc_entries_i,
 
     // Allocation and the admitted record
     input logic alloc_i,
@@ -663,6 +664,7 @@ module slh_tracker_entry
       .snoop_timeout_i  (snoop_timeout_i),
       .compack_timeout_i(compack_timeout_i),
       .urgent_hosts_i   (urgent_hosts_i),
+      .tc_entries_i     (tc_entries_i),
       .adm_valid_i      (adm_valid_i),
       .requester_i      (requester_q),
       .op_i             (op_q),

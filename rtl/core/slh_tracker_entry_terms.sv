@@ -21,6 +21,7 @@ module slh_tracker_entry_terms
     input logic            [7:0] snoop_timeout_i,
     input logic            [7:0] compack_timeout_i,
     input requester_mask_t       urgent_hosts_i,
+    input tc_entries_t           tc_entries_i,
 
     // Admission and the record
     input logic       adm_valid_i,
@@ -58,7 +59,7 @@ module slh_tracker_entry_terms
   count_t       limit_b;
 
   assign limits = term_limits(
-      Build, requester_i, snoop_timeout_i, compack_timeout_i, urgent_hosts_i
+      Build, requester_i, snoop_timeout_i, compack_timeout_i, urgent_hosts_i, tc_entries_i
   );
   assign own = urgent_i ? limits.urgent : limits.relaxed;
   assign limit_s = takes_buffer(op_i) ? own.service_write : own.service;
@@ -178,6 +179,7 @@ module slh_tracker_entry_terms
     snoop_timeout_i,
     compack_timeout_i,
     urgent_hosts_i,
+    tc_entries_i,
     adm_valid_i,
     requester_i,
     op_i,

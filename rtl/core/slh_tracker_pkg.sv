@@ -69,15 +69,20 @@ package slh_tracker_pkg;
   localparam int unsigned LookupGrantCycles = 2;
   localparam int unsigned DramGrantCycles = 2;
 
-  // The write queue frees its oldest line within a DRAM read of the same line
-  // (46), the AW and the write response (40), and each later one within its
-  // AW and four W beats
-  localparam int unsigned RoomFirstCycles = 87;
-  localparam int unsigned RoomNextCycles = 5;
+  // The write queue never refuses a line, so a tracker write waits for its
+  // grant and, while a victim of its line is still on the way from the SLC,
+  // for the two read stages and four buffer slots ahead of it. A victim read
+  // waits only for its SLC grant and the accept cycle.
+  localparam int unsigned WriteGrantCycles = 1;
+  localparam int unsigned WriteVictimCycles = 6;
+  localparam int unsigned VictimAcceptCycles = 1;
 
   localparam int unsigned TermWidth = 14;
 
   typedef logic [TermWidth-1:0] term_t;
+
+  // TC_ENTRIES fields of the clusters
+  typedef logic [NumClusters-1:0][1:0] tc_entries_t;
 
   typedef struct packed {
     term_t service;
@@ -91,6 +96,16 @@ package slh_tracker_pkg;
     class_terms_t relaxed;
     term_t        back_inval;
   } term_limits_t;
+
+  // Grants ahead of one request at each shared resource
+  typedef struct packed {
+    logic [15:0] entry;
+    logic [15:0] buffer;
+    logic [15:0] round;
+    logic [15:0] slc;
+    logic [15:0] read;
+    logic [15:0] write;
+  } grants_t;
 
   function automatic int unsigned longer(int unsigned a, int unsigned b);
     return (a > b) ? a : b;
@@ -111,43 +126,57 @@ package slh_tracker_pkg;
     return any_urgent ? (BestEffortTurn + 1) * NumEntries - 1 : NumEntries - 1;
   endfunction
 
-  function automatic int unsigned room_cycles(int unsigned lines);
-    return RoomFirstCycles + RoomNextCycles * (lines - 1);
+  function automatic int unsigned contender_grants(int unsigned contenders);
+    return urgent_grants((contenders > 0) ? contenders - 1 : 0);
   endfunction
 
-  // Other lines ahead on a requester's data channel: it holds at most its
-  // reserved entries and the pool
-  function automatic int unsigned channel_cycles(build_e build, requester_t requester);
-    int unsigned entries;
-    entries = unsigned'($countones(pool_entries(build))) +
+  // Entries a requester can hold: its reserved entries and the pool
+  function automatic int unsigned requester_entries(build_e build, requester_t requester);
+    return unsigned'($countones(pool_entries(build))) +
         unsigned'($countones(reserved_entries(build, requester)));
-    return BeatsPerLine * ((entries > 0) ? entries - 1 : 0);
   endfunction
 
-  // Lines of room ahead in the write queue. Every other entry has at most one
-  // tracker write ahead, and with the turns the victim buffer takes a line
-  // between each two of them.
-  function automatic int unsigned write_room_cycles();
-    return room_cycles(2 * NumEntries);
+  // Time-critical transactions a requester can hold at once. They sit only in
+  // its reserved entries, and a cluster holds at most its TC_ENTRIES of them.
+  function automatic int unsigned urgent_entries(build_e build, requester_t requester,
+                                                 requester_mask_t urgent_hosts,
+                                                 tc_entries_t tc_entries);
+    int unsigned reserved;
+    int unsigned limit;
+    reserved = unsigned'($countones(reserved_entries(build, requester)));
+    if (!urgent_hosts[requester]) begin
+      return 0;
+    end
+    if ((build == BuildHn) && (32'(requester) < NumClusters)) begin
+      limit = 32'(tc_entries[requester]);
+      return (limit < reserved) ? limit : reserved;
+    end
+    return reserved;
   endfunction
 
-  function automatic int unsigned victim_room_cycles(int unsigned reads_ahead);
-    return room_cycles(2 * (reads_ahead + 1));
-  endfunction
-
-  // Grants ahead at the SLC port. Every victim read is urgent, so every entry
-  // is an urgent contender there.
-  function automatic int unsigned victim_grants();
-    return urgent_grants(NumEntries - 1);
+  // Wait for the requester's data channel. An urgent line waits for a started
+  // line, one line of every other urgent entry and the best-effort turns. A
+  // best-effort line also waits for the urgent lines of the transactions
+  // admitted meanwhile, at most one per 8-cycle slot, so its wait W satisfies
+  // W <= 4 * (E + urgent + 1) + W / 2.
+  function automatic int unsigned channel_cycles(int unsigned entries, int unsigned urgent,
+                                                 logic urgent_line);
+    if (urgent == 0) begin
+      return BeatsPerLine * ((entries > 0) ? entries - 1 : 0);
+    end
+    if (urgent_line) begin
+      return BeatsPerLine * (urgent + 1 + ((urgent - 1) >> BestEffortTurnShift));
+    end
+    return 2 * BeatsPerLine * (entries + urgent + 1);
   endfunction
 
   function automatic class_terms_t class_terms(int unsigned channel, logic [7:0] snoop_timeout,
-                                               logic [7:0] compack_timeout, int unsigned grants,
-                                               int unsigned round_grants, int unsigned slc_grants);
+                                               logic [7:0] compack_timeout, grants_t grants);
     class_terms_t terms;
     int unsigned  buffer_wait;
     int unsigned  lookup_wait;
     int unsigned  dram_wait;
+    int unsigned  write_wait;
     int unsigned  round_path;
     int unsigned  dram_path;
     int unsigned  slc_path;
@@ -159,15 +188,16 @@ package slh_tracker_pkg;
     int unsigned  hold;
     int unsigned  maint_hold;
 
-    buffer_wait = grants;
-    lookup_wait = LookupGrantCycles * grants + 1;
+    buffer_wait = 32'(grants.buffer);
+    lookup_wait = LookupGrantCycles * 32'(grants.entry) + 1;
     // A best-effort AR already offered cannot be taken back
-    dram_wait = DramGrantCycles * (grants + 1);
+    dram_wait = DramGrantCycles * (32'(grants.read) + 1);
+    write_wait = WriteGrantCycles * 32'(grants.write) + WriteVictimCycles;
 
     // Settled, then answered
-    round_path = round_grants + snoop_round_cycles(snoop_timeout);
+    round_path = 32'(grants.round) + snoop_round_cycles(snoop_timeout);
     dram_path = dram_wait + DramReadCycles;
-    slc_path = slc_grants + SlcReadCycles;
+    slc_path = 32'(grants.slc) + SlcReadCycles;
     settled = lookup_wait + LookupCycles + longer(round_path, longer(dram_path, slc_path));
     settled_write = settled + buffer_wait + BufferReadCycles;
     service = settled + ResponseCycles + channel;
@@ -175,13 +205,13 @@ package slh_tracker_pkg;
 
     // Hold paths after settling: victim read then SLC write, a write-queue
     // write, and the drop of an unused way
-    victim_path = lookup_wait + LookupCycles + victim_room_cycles(victim_grants());
+    victim_path = lookup_wait + LookupCycles + urgent_grants(NumEntries - 1) + VictimAcceptCycles;
     hold = service_write + 32'(compack_timeout) + CompAckPathCycles;
-    hold = longer(hold, longer(settled_write, victim_path) + slc_grants + SnoopWriteCycles);
-    hold = longer(hold, settled_write + write_room_cycles() + SnoopWriteCycles);
+    hold = longer(hold, longer(settled_write, victim_path) + 32'(grants.slc) + SnoopWriteCycles);
+    hold = longer(hold, settled_write + write_wait + SnoopWriteCycles);
     hold = longer(hold, settled_write + lookup_wait + LookupCycles + 1);
-    maint_hold = longer(service, longer(settled, victim_path) + slc_grants + SnoopWriteCycles);
-    maint_hold = longer(maint_hold, settled + write_room_cycles() + SnoopWriteCycles);
+    maint_hold = longer(service, longer(settled, victim_path) + 32'(grants.slc) + SnoopWriteCycles);
+    maint_hold = longer(maint_hold, settled + write_wait + SnoopWriteCycles);
     maint_hold = longer(maint_hold, settled + lookup_wait + LookupCycles + 1);
 
     terms.service = term_t'(service);
@@ -191,48 +221,66 @@ package slh_tracker_pkg;
     return terms;
   endfunction
 
-  // Urgent contenders: reserved entries of every requester in a time-critical
-  // host mask, the pool when any region is time critical, and in the hn build
-  // every entry that can hold a cluster read, for its back-invalidation
+  // Urgent contenders: the time-critical transactions that the reserved
+  // entries of the requesters in a time-critical host mask can hold, and in
+  // the hn build every entry that can hold a cluster read, because it can
+  // start a back-invalidation. Buffer reads and DRAM reads are urgent only
+  // for time-critical transactions, and every victim read is urgent at the
+  // SLC data port.
   function automatic term_limits_t term_limits(
       build_e build, requester_t requester, logic [7:0] snoop_timeout, logic [7:0] compack_timeout,
-      requester_mask_t urgent_hosts);
+      requester_mask_t urgent_hosts, tc_entries_t tc_entries);
     term_limits_t limits;
-    int unsigned  channel;
     entry_mask_t  own_entries;
     entry_mask_t  back_inval_entries;
+    int unsigned  transactions;
     int unsigned  entries;
     int unsigned  rounds;
-    int unsigned  grants;
-    int unsigned  round_grants;
+    int unsigned  own_lines;
+    int unsigned  channel_entries;
+    grants_t      grants;
 
-    own_entries = (urgent_hosts != '0) ? pool_entries(build) : '0;
+    own_entries = '0;
     back_inval_entries = '0;
+    transactions = 0;
     for (int r = 0; r < NumRequesters; r++) begin
       if (urgent_hosts[r]) begin
         own_entries |= reserved_entries(build, requester_t'(r));
       end
+      transactions += urgent_entries(build, requester_t'(r), urgent_hosts, tc_entries);
       if ((build == BuildHn) && (r < NumClusters)) begin
         back_inval_entries |= reserved_entries(build, requester_t'(r)) | pool_entries(build);
       end
     end
     entries = unsigned'($countones(own_entries | back_inval_entries));
-    rounds = unsigned'($countones(own_entries)) + unsigned'($countones(back_inval_entries));
+    rounds = transactions + unsigned'($countones(back_inval_entries));
+    own_lines = urgent_entries(build, requester, urgent_hosts, tc_entries);
+    channel_entries = requester_entries(build, requester);
 
-    channel = channel_cycles(build, requester);
-    grants = urgent_grants((entries > 0) ? entries - 1 : 0);
-    round_grants = urgent_grants((rounds > 0) ? rounds - 1 : 0);
-    limits.urgent =
-        class_terms(channel, snoop_timeout, compack_timeout, grants, round_grants, victim_grants());
+    grants.entry = 16'(contender_grants(entries));
+    grants.buffer = 16'(contender_grants(transactions));
+    grants.round = 16'(contender_grants(rounds));
+    grants.slc = 16'(urgent_grants(NumEntries - 1));
+    grants.read = 16'(contender_grants(transactions));
+    grants.write = grants.entry;
+    limits.urgent = class_terms(channel_cycles(channel_entries, own_lines, 1'b1), snoop_timeout,
+                                compack_timeout, grants);
     limits.back_inval =
-        term_t'(round_grants + snoop_round_cycles(snoop_timeout) + LookupGrantCycles * grants + 1 +
-                LookupCycles + longer(victim_grants(), write_room_cycles()) + SnoopWriteCycles);
+        term_t'(32'(grants.round) + snoop_round_cycles(snoop_timeout) +
+                LookupGrantCycles * 32'(grants.entry) + 1 + LookupCycles +
+                longer(32'(grants.slc), WriteGrantCycles * 32'(grants.write) + WriteVictimCycles) +
+                SnoopWriteCycles);
 
     // Best-effort requests meet urgent turns at the SLC port from every victim
-    // read, and elsewhere only when some entry can be urgent
-    grants = relaxed_grants(entries != 0);
-    limits.relaxed =
-        class_terms(channel, snoop_timeout, compack_timeout, grants, grants, relaxed_grants(1'b1));
+    // read, and elsewhere only where some entry can be urgent
+    grants.entry = 16'(relaxed_grants(entries != 0));
+    grants.buffer = 16'(relaxed_grants(transactions != 0));
+    grants.round = 16'(relaxed_grants(rounds != 0));
+    grants.slc = 16'(relaxed_grants(1'b1));
+    grants.read = 16'(relaxed_grants(transactions != 0));
+    grants.write = grants.entry;
+    limits.relaxed = class_terms(channel_cycles(channel_entries, own_lines, 1'b0), snoop_timeout,
+                                 compack_timeout, grants);
     return limits;
   endfunction
 

@@ -1,8 +1,9 @@
 // Response channels of the tracker toward the requester ports
 //
 // Each requester has a dataless response channel and a data channel, both
-// always accepted. Entries of one requester take turns round-robin, and a data
-// line keeps its port from the first beat to the last so lines never mix.
+// always accepted. Time-critical entries of a requester go first, with the
+// best-effort turn of the class arbiter, and a data line keeps its port from
+// the first beat to the last so lines never mix.
 `include "slh_assert.svh"
 
 module slh_tracker_reply
@@ -12,6 +13,7 @@ module slh_tracker_reply
     input logic rst_ni,
 
     input  requester_t [NumEntries-1:0] requester_i,
+    input  logic       [NumEntries-1:0] urgent_i,
     input  logic       [NumEntries-1:0] rsp_req_i,
     input  home_rsp_t  [NumEntries-1:0] rsp_i,
     output logic       [NumEntries-1:0] rsp_grant_o,
@@ -36,8 +38,10 @@ module slh_tracker_reply
   for (genvar r = 0; r < NumRequesters; r++) begin : gen_port
     entry_mask_t rsp_mask;
     entry_mask_t start_mask;
+    entry_mask_t start_offer;
     entry_mask_t start_grant;
     entry_t      start_index;
+    logic        start_offered;
     logic        start_valid;
     logic        rsp_valid;
     entry_t      rsp_index;
@@ -49,29 +53,38 @@ module slh_tracker_reply
       end
     end
 
-    slh_rr_arb #(
-        .NUM_REQ(NumEntries)
+    slh_class_arb #(
+        .NUM_REQ(NumEntries),
+        .TURN   (BestEffortTurn)
     ) u_rsp_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .req_i        (rsp_mask),
+        .urgent_i     (urgent_i),
         .advance_i    (1'b1),
         .grant_o      (rsp_grant[r]),
         .grant_index_o(rsp_index),
         .grant_valid_o(rsp_valid)
     );
 
-    slh_rr_arb #(
-        .NUM_REQ(NumEntries)
+    // Waiting lines stay visible to the arbiter while a line runs, so a
+    // best-effort line keeps its count of urgent grants toward its turn.
+    slh_class_arb #(
+        .NUM_REQ(NumEntries),
+        .TURN   (BestEffortTurn)
     ) u_dat_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .req_i        (lock_q[r] ? '0 : start_mask),
-        .advance_i    (1'b1),
-        .grant_o      (start_grant),
+        .req_i        (start_mask),
+        .urgent_i     (urgent_i),
+        .advance_i    (!lock_q[r]),
+        .grant_o      (start_offer),
         .grant_index_o(start_index),
-        .grant_valid_o(start_valid)
+        .grant_valid_o(start_offered)
     );
+
+    assign start_grant = lock_q[r] ? '0 : start_offer;
+    assign start_valid = start_offered && !lock_q[r];
 
     // A started line owns the channel until its last beat
     always_comb begin
@@ -130,5 +143,32 @@ module slh_tracker_reply
 
   `SLH_ASSERT(RspGrantToRequester, (rsp_grant_o & ~rsp_req_i) == '0)
   `SLH_ASSERT(DatGrantToRequester, (dat_grant_o & ~dat_req_i) == '0)
+
+`ifdef SLH_ASSERTS_ON
+  // A time-critical line waits for a started line, one line of the other
+  // reserved entry and one best-effort turn, because time-critical work sits
+  // only in the reserved entries of its requester
+  localparam int unsigned UrgentLineWait = BeatsPerLine * (EntriesPerCluster + 1);
+
+  logic [NumEntries-1:0][7:0] start_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_wait_q <= '0;
+    end else begin
+      for (int e = 0; e < NumEntries; e++) begin
+        if (!dat_req_i[e] || !dat_first_i[e] || dat_grant_o[e]) begin
+          start_wait_q[e] <= '0;
+        end else begin
+          start_wait_q[e] <= start_wait_q[e] + 8'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_wait_checks
+    `SLH_ASSERT(UrgentLineWaitBounded, urgent_i[e] |-> 32'(start_wait_q[e]) <= UrgentLineWait)
+  end
+`endif
 
 endmodule

@@ -26,6 +26,7 @@ module slh_home_core
     input slc_way_mask_t                  locked_ways_i,
     input logic          [           7:0] snoop_timeout_i,
     input logic          [           7:0] compack_timeout_i,
+    input tc_limit_t     [ NumClusters-1:0] tc_entries_i,
 
     // Scheduler
     input  stamp_t      now_i,
@@ -121,6 +122,28 @@ module slh_home_core
     end
   end
 
+  // TC_ENTRIES for the term checks. A lowered field keeps its old value until
+  // the tracker is empty, because transactions admitted under the old value
+  // can still be in flight.
+  tc_limit_t [NumClusters-1:0] tc_checked_q;
+  tc_limit_t [NumClusters-1:0] tc_checked;
+
+  always_comb begin
+    for (int c = 0; c < NumClusters; c++) begin
+      tc_checked[c] = (tc_entries_i[c] > tc_checked_q[c]) ? tc_entries_i[c] : tc_checked_q[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tc_checked_q <= {NumClusters{TcLimitReset}};
+    end else if (entry_busy_o == '0) begin
+      tc_checked_q <= tc_entries_i;
+    end else begin
+      tc_checked_q <= tc_checked;
+    end
+  end
+
   // Tracker
   logic                                       lookup_req_valid;
   slh_core_pkg::lookup_req_t                  lookup_req;
@@ -164,6 +187,7 @@ module slh_home_core
       .snoop_timeout_i    (snoop_timeout_i),
       .compack_timeout_i  (compack_timeout_i),
       .urgent_hosts_i     (urgent_hosts),
+      .tc_entries_i       (tc_checked),
       .now_i              (now_i),
       .alloc_valid_i      (alloc_valid_i),
       .alloc_entry_i      (alloc_entry_i),

@@ -311,6 +311,7 @@ module slh_pool_top
       .locked_ways_i     (cfg.locked_ways),
       .snoop_timeout_i   (cfg.snoop_timeout),
       .compack_timeout_i (cfg.compack_timeout),
+      .tc_entries_i      (tc_limit),
       .now_i             (now),
       .alloc_valid_i     (alloc_valid),
       .alloc_entry_i     (alloc_entry),

@@ -80,6 +80,7 @@ module tb_tracker;
       .snoop_timeout_i    (8'd24),
       .compack_timeout_i  (8'd8),
       .urgent_hosts_i     ('0),
+      .tc_entries_i       ('0),
       .now_i              (now),
       .alloc_valid_i      (alloc_valid),
       .alloc_entry_i      (alloc_entry),
