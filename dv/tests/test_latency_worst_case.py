@@ -10,10 +10,10 @@ from lib.cluster_agent import SNOOP_CONTRACT, SnoopPlan
 from lib.latency import CLUSTER_ELIGIBLE, LatencyChecker, line_bound, reset_table
 from lib.maint import CMD_START, MAINT_CMD, Maintenance, by_address
 from lib.registers import CLUSTERS, IO_PORTS, MAX_LATENCY, STATUS, RegionSetting
-from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
-    final_image, shared_line, start
+from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, NONSHARED_BASE, NONSHARED_LIMIT, SHARED_BASE, \
+    SHARED_LIMIT, best_effort_line, final_image, shared_line, start
 from lib.traffic import IoTraffic
-from model.encodings import FRAME_CYCLES, MAINT_REQUESTER, SLOT_CYCLES, Req, State
+from model.encodings import FRAME_CYCLES, MAINT_REQUESTER, SLOT_CYCLES, Req, State, line_of
 from model.maint_model import MaintOp
 
 FILTER_SETS = 512
@@ -40,6 +40,8 @@ ENGINE_SLOT_START = -SLOT_CYCLES
 ELIGIBLE = 2
 
 PROBES = SLOT_CYCLES
+# The AXI ports start writing once the engine's write of L is queued
+IO_START = 40
 IO_LINES = 64
 SATURATING_WORKERS = 16
 CHAIN_INDEX = 64
@@ -50,12 +52,15 @@ def regions():
     """The chain's region fills no SLC way, so every read of its lines goes
     to DRAM and every dirty line to the write queue. The AXI ports write
     whole lines of their own region, which fills no way either, so the
-    write queue stays busy while DRAM reads serve only the clusters."""
+    write queue stays busy while DRAM reads serve only the clusters. Until
+    the engine's write of L is queued they write a region that stays in the
+    SLC instead, which keeps their slots busy and the write queue empty."""
     return [
         RegionSetting(0, SHARED_BASE, SHARED_LIMIT, CLUSTERS | 1 << MAINT_REQUESTER, shareable=True,
                       time_critical=True, way_mask=0),
         RegionSetting(1, BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, IO_PORTS, shareable=False, time_critical=False,
                       way_mask=0),
+        RegionSetting(2, NONSHARED_BASE, NONSHARED_LIMIT, IO_PORTS, shareable=False, time_critical=False),
     ]
 
 
@@ -128,8 +133,9 @@ async def test_latency_worst_case(dut):
     answered from DRAM at the 40-cycle limit, with every snoop answered in
     the contract's last cycle and CompAck in the last cycle of its
     contract. The other clusters' second entries are busy on lines of their
-    own, and the AXI ports keep the write queue busy with best-effort
-    writes."""
+    own. Once the engine's write of L is queued and answered, the AXI ports
+    keep the write queue busy with best-effort writes, so every read of L
+    on the chain goes to DRAM."""
     env = await start(dut, regions=regions(), seed=58, watchdog=60_000)
     env.track_model = False
     checker = LatencyChecker(env)
@@ -161,9 +167,25 @@ async def test_latency_worst_case(dut):
     frame = await frame_start(env, phase)
     first = frame + FRAME_CYCLES * ((env.cycle - frame) // FRAME_CYCLES + 3)
     lines = {port: [best_effort_line(256 * port + index) for index in range(IO_LINES)] for port in range(4)}
+    cached = {port: [line_of(NONSHARED_BASE) + 256 * port + index for index in range(IO_LINES)] for port in range(4)}
     io = [IoTraffic(env, port, lines[port], 580 + port, workers=SATURATING_WORKERS, write_share=1.0)
           for port in range(4)]
-    io_tasks = [cocotb.start_soon(traffic.run(first + 2 * FRAME_CYCLES)) for traffic in io]
+    early = [IoTraffic(env, port, cached[port], 590 + port, workers=SATURATING_WORKERS, write_share=1.0)
+             for port in range(4)]
+    io_tasks = [cocotb.start_soon(traffic.run(first + IO_START)) for traffic in early]
+    io_tasks += [cocotb.start_soon(run_from(env, traffic, first + IO_START, first + 2 * FRAME_CYCLES))
+                 for traffic in io]
+
+    # DRAM answers the engine's write of L at once, so that L has left the
+    # empty write queue when the chain reads it and every read of L goes to
+    # DRAM
+    respond = env.dram.apply_write
+
+    def write_answered_early(write, cycle):
+        respond(write, cycle)
+        if write.line == chain_line:
+            write.due = cycle + 1
+    env.dram.apply_write = write_answered_early
 
     # Every snoop on the contract's edge, CompAck on its edge and DRAM reads of L at the limit
     watched = {chain_line} | set(busy.values())
@@ -205,6 +227,7 @@ async def test_latency_worst_case(dut):
         agent.snoop_hooks = []
         agent.compack_hook = None
     env.dram.exact_lines.clear()
+    env.dram.apply_write = respond
 
     # The case must be the one we built
     for (cluster, line), txn in txns.items():
@@ -233,6 +256,9 @@ async def test_latency_worst_case(dut):
     reads = env.dram.exact_latencies[reads_before:]
     if not reads or any(latency != 40 for _, latency in reads):
         env.fail(f"DRAM reads of the case were not all at the 40-cycle limit: {reads}")
+    chain_reads = sum(1 for line, _ in reads if line == chain_line)
+    if chain_reads != len(chain):
+        env.fail(f"{chain_reads} DRAM reads of L for a chain of {len(chain)}")
 
     # Report
     region = env.model.region_for(chain_line)[1]
@@ -268,6 +294,12 @@ async def test_latency_worst_case(dut):
 
     checker.check(minimum=1)
     await final_image(env, sample=64, rng=random.Random(58))
+
+
+async def run_from(env, traffic, start, until):
+    while env.cycle < start:
+        await RisingEdge(env.clock)
+    await traffic.run(until)
 
 
 async def drop_when_answered(agent, txn):
