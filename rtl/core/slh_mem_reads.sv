@@ -124,20 +124,39 @@ module slh_mem_reads
     end
   end
 
-  // Youngest queued write of the line
-  logic         wq_hit;
-  write_index_t wq_hit_slot;
-  logic         victim_hit;
+  // Youngest queued write of the line. Every slot is compared once, the
+  // matches are turned so that the head sits at bit 0, and the highest one
+  // wins. Reading the queue from the head once per offset would grow with the
+  // square of the depth.
+  logic                            wq_hit;
+  write_index_t                    wq_hit_slot;
+  logic                            victim_hit;
+  logic         [  WriteDepth-1:0] slot_match;
+  logic         [2*WriteDepth-1:0] match_twice;
+  write_index_t                    youngest_offset;
 
   always_comb begin
-    wq_hit = 1'b0;
-    wq_hit_slot = '0;
+    for (int slot = 0; slot < WriteDepth; slot++) begin
+      slot_match[slot] = wq_valid_i[slot] && (wq_line_i[slot] == check_line);
+    end
+  end
+
+  assign match_twice = {slot_match, slot_match} >> wq_head_i;
+  assign wq_hit = slot_match != '0;
+
+  always_comb begin
+    youngest_offset = '0;
     for (int offset = 0; offset < WriteDepth; offset++) begin
-      if (wq_valid_i[wq_head_i+write_index_t'(offset)] &&
-          (wq_line_i[wq_head_i+write_index_t'(offset)] == check_line)) begin
-        wq_hit = 1'b1;
-        wq_hit_slot = wq_head_i + write_index_t'(offset);
+      if (match_twice[offset]) begin
+        youngest_offset = write_index_t'(offset);
       end
+    end
+  end
+
+  always_comb begin
+    wq_hit_slot = '0;
+    if (wq_hit) begin
+      wq_hit_slot = wq_head_i + youngest_offset;
     end
   end
 
