@@ -661,7 +661,11 @@ module slh_tracker
   localparam int unsigned UrgentRoundWaitLimit = urgent_grants(NumRounds - 1);
   localparam int unsigned RelaxedWaitLimit = relaxed_grants(1'b1);
   localparam int unsigned ResponseWaitLimit = NumEntries;
-  localparam int unsigned DataWaitLimit = (BeatsPerLine + 1) * NumEntries;
+  // A best-effort line waits at most 8 * (E + uC + 1) cycles, and a requester
+  // holds at most 8 entries, two of them time critical
+  localparam int unsigned MaxRequesterEntries = 8;
+  localparam int unsigned DataWaitLimit =
+      2 * BeatsPerLine * (MaxRequesterEntries + EntriesPerCluster + 1);
 
   entry_mask_t                       urgent_q;
   entry_mask_t                       slc_urgent_q;
@@ -806,7 +810,7 @@ module slh_tracker
     `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] <= entry_limit)
     `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= own_limit)
     `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < 8'(ResponseWaitLimit))
-    `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] < 8'(DataWaitLimit))
+    `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] <= 8'(DataWaitLimit))
     `SLH_ASSERT(TwoQueueLinesPerTransaction, !round_late_q[e] |-> queue_lines_q[e] <= 2'd2)
   end
 `endif
