@@ -138,9 +138,8 @@ package slh_tracker_pkg;
 
   // Time-critical transactions a requester can hold at once. They sit only in
   // its reserved entries, and a cluster holds at most its TC_ENTRIES of them.
-  function automatic int unsigned urgent_entries(build_e build, requester_t requester,
-                                                 requester_mask_t urgent_hosts,
-                                                 tc_entries_t tc_entries);
+  function automatic int unsigned urgent_entries(
+      build_e build, requester_t requester, requester_mask_t urgent_hosts, tc_entries_t tc_entries);
     int unsigned reserved;
     int unsigned limit;
     reserved = unsigned'($countones(reserved_entries(build, requester)));
@@ -265,11 +264,10 @@ package slh_tracker_pkg;
     grants.write = grants.entry;
     limits.urgent = class_terms(channel_cycles(channel_entries, own_lines, 1'b1), snoop_timeout,
                                 compack_timeout, grants);
-    limits.back_inval =
-        term_t'(32'(grants.round) + snoop_round_cycles(snoop_timeout) +
-                LookupGrantCycles * 32'(grants.entry) + 1 + LookupCycles +
-                longer(32'(grants.slc), WriteGrantCycles * 32'(grants.write) + WriteVictimCycles) +
-                SnoopWriteCycles);
+    limits.back_inval = term_t'(32'(grants.round) + snoop_round_cycles(snoop_timeout) +
+                                LookupGrantCycles * 32'(grants.entry) + 1 + LookupCycles +
+                                longer(32'(grants.slc), WriteGrantCycles * 32'(grants.write) +
+                                       WriteVictimCycles) + SnoopWriteCycles);
 
     // Best-effort requests meet urgent turns at the SLC port from every victim
     // read, and elsewhere only where some entry can be urgent

@@ -19,20 +19,20 @@ module tb_tracker_reply;
     forever #5 clk = ~clk;
   end
 
-  requester_t [NumEntries-1:0] requester;
-  logic       [NumEntries-1:0] urgent;
-  logic       [NumEntries-1:0] rsp_req;
-  home_rsp_t  [NumEntries-1:0] rsp;
-  logic       [NumEntries-1:0] rsp_grant;
-  logic       [NumEntries-1:0] dat_req;
-  logic       [NumEntries-1:0] dat_first;
-  home_dat_t  [NumEntries-1:0] dat;
-  logic       [NumEntries-1:0] dat_grant;
+  requester_t [   NumEntries-1:0] requester;
+  logic       [   NumEntries-1:0] urgent;
+  logic       [   NumEntries-1:0] rsp_req;
+  home_rsp_t  [   NumEntries-1:0] rsp;
+  logic       [   NumEntries-1:0] rsp_grant;
+  logic       [   NumEntries-1:0] dat_req;
+  logic       [   NumEntries-1:0] dat_first;
+  home_dat_t  [   NumEntries-1:0] dat;
+  logic       [   NumEntries-1:0] dat_grant;
 
-  logic      [NumRequesters-1:0] port_rsp_valid;
-  home_rsp_t [NumRequesters-1:0] port_rsp;
-  logic      [NumRequesters-1:0] port_dat_valid;
-  home_dat_t [NumRequesters-1:0] port_dat;
+  logic       [NumRequesters-1:0] port_rsp_valid;
+  home_rsp_t  [NumRequesters-1:0] port_rsp;
+  logic       [NumRequesters-1:0] port_dat_valid;
+  home_dat_t  [NumRequesters-1:0] port_dat;
 
   slh_tracker_reply u_dut (
       .clk_i           (clk),
@@ -96,7 +96,7 @@ module tb_tracker_reply;
       for (int r = 0; r < NumRequesters; r++) begin
         logic urgent_waits;
         logic relaxed_waits;
-        int started;
+        int   started;
 
         urgent_waits = 1'b0;
         relaxed_waits = 1'b0;
@@ -118,22 +118,24 @@ module tb_tracker_reply;
         if (port_dat_valid[r]) begin
           int owner;
           owner = int'(port_dat[r].txn_id);
-          check(dat_grant[owner], $sformatf("port %0d carries entry %0d without its grant", r, owner));
+          check(dat_grant[owner], $sformatf("port %0d carries entry %0d without its grant", r, owner
+                ));
           if (port_owner[r] >= 0) begin
-            check(owner == port_owner[r], $sformatf("port %0d mixes entries %0d and %0d", r,
-                                                    port_owner[r], owner));
-            check(32'(port_dat[r].beat) == port_beat[r], $sformatf("port %0d beat out of order", r));
+            check(owner == port_owner[r], $sformatf(
+                  "port %0d mixes entries %0d and %0d", r, port_owner[r], owner));
+            check(32'(port_dat[r].beat) == port_beat[r], $sformatf("port %0d beat out of order", r
+                  ));
           end else begin
             check(port_dat[r].beat == '0, $sformatf("port %0d starts a line mid-way", r));
             check(started == owner, $sformatf("port %0d starts entry %0d unseen", r, owner));
           end
-          check(port_dat[r].data == beat_t'({owner[7:0], 8'(port_dat[r].beat)}),
-                $sformatf("port %0d data of entry %0d", r, owner));
+          check(port_dat[r].data == beat_t'({owner[7:0], 8'(port_dat[r].beat)}), $sformatf(
+                "port %0d data of entry %0d", r, owner));
           if (port_dat[r].beat == beat_index_t'(BeatsPerLine - 1)) begin
             port_owner[r] = -1;
           end else begin
             port_owner[r] = owner;
-            port_beat[r] = 32'(port_dat[r].beat) + 1;
+            port_beat[r]  = 32'(port_dat[r].beat) + 1;
           end
         end else begin
           check(port_owner[r] < 0, $sformatf("port %0d drops a line", r));
@@ -158,8 +160,8 @@ module tb_tracker_reply;
         if (port_rsp_valid[r]) begin
           int owner;
           owner = int'(port_rsp[r].txn_id);
-          check(rsp_grant[owner] && (requester[owner] == requester_t'(r)),
-                $sformatf("port %0d response of entry %0d", r, owner));
+          check(rsp_grant[owner] && (requester[owner] == requester_t'(r)), $sformatf(
+                "port %0d response of entry %0d", r, owner));
         end
       end
 
@@ -169,19 +171,19 @@ module tb_tracker_reply;
         end
         if (dat_first[e]) begin
           if (urgent[e]) begin
-            check(line_wait[e] <= UrgentLimit, $sformatf("urgent line of entry %0d waited %0d cycles",
-                                                          e, line_wait[e]));
+            check(line_wait[e] <= UrgentLimit, $sformatf(
+                  "urgent line of entry %0d waited %0d cycles", e, line_wait[e]));
             longest_urgent = (line_wait[e] > longest_urgent) ? line_wait[e] : longest_urgent;
           end else if (rate_limited && (32'(requester[e]) < NumClusters)) begin
-            check(line_wait[e] <= RelaxedLimit,
-                  $sformatf("best-effort line of entry %0d waited %0d cycles", e, line_wait[e]));
+            check(line_wait[e] <= RelaxedLimit, $sformatf(
+                  "best-effort line of entry %0d waited %0d cycles", e, line_wait[e]));
             longest_relaxed = (line_wait[e] > longest_relaxed) ? line_wait[e] : longest_relaxed;
           end
         end
         if (rsp_req[e] && !rsp_grant[e]) begin
           rsp_wait[e]++;
-          check(rsp_wait[e] < NumEntries, $sformatf("response of entry %0d waited %0d cycles", e,
-                                                    rsp_wait[e]));
+          check(rsp_wait[e] < NumEntries, $sformatf(
+                "response of entry %0d waited %0d cycles", e, rsp_wait[e]));
         end
       end
     end
@@ -240,9 +242,10 @@ module tb_tracker_reply;
           end else begin
             ready_in[e]--;
           end
-        end else if (!line_open[e] && !rsp_req[e] && ($urandom_range(99) < load) &&
-                     !(rate_limited && (new_line || (since_line < SlotCycles) ||
-                                        ((e >= 2) && (e < PoolFirst))))) begin
+        end else if (!line_open[e] && !rsp_req[e] && ($urandom_range(
+                99
+            ) < load) && !(rate_limited && (new_line || (since_line < SlotCycles) ||
+                                            ((e >= 2) && (e < PoolFirst))))) begin
           new_line = 1'b1;
           admitted[e] = 1'b1;
           ready_in[e] = rate_limited ? $urandom_range(60) : 0;
@@ -266,13 +269,13 @@ module tb_tracker_reply;
     rate_limited = 1'b0;
     for (int r = 0; r < NumRequesters; r++) begin
       port_owner[r] = -1;
-      port_beat[r] = 0;
+      port_beat[r]  = 0;
       urgent_run[r] = 0;
     end
     for (int e = 0; e < NumEntries; e++) begin
       line_wait[e] = 0;
-      rsp_wait[e] = 0;
-      ready_in[e] = 0;
+      rsp_wait[e]  = 0;
+      ready_in[e]  = 0;
     end
     admitted = '0;
     answer_only = '0;
@@ -295,8 +298,9 @@ module tb_tracker_reply;
     check(longest_urgent > 4, "an urgent line waited behind more than one line");
     check(longest_relaxed > 0, "a best-effort line waited at the admission rate");
     if (errors == 0) begin
-      $display("tb_tracker_reply: all checks passed, %0d best-effort turns, longest waits %0d and %0d",
-               relaxed_turns, longest_urgent, longest_relaxed);
+      $display(
+          "tb_tracker_reply: all checks passed, %0d best-effort turns, longest waits %0d and %0d",
+          relaxed_turns, longest_urgent, longest_relaxed);
     end else begin
       $error("tb_tracker_reply: %0d checks failed", errors);
     end
