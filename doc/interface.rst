@@ -1441,8 +1441,15 @@ So the queue holds at most 50 lines. For example, with every tracker entry
 holding a transaction that owes a victim and a back-invalidated line, and
 all of them releasing their lines within a few cycles, 36 lines arrive
 behind 11 that wait for their B, and the slots that follow bring lines no
-faster than W drains them. The 11 writes in flight also stay
-below the controller's limit of 16.
+faster than W drains them. The 11 writes in flight also stay below the
+controller's limit of 16.
+
+A slot whose line has had its B is also kept while a read still waits to be
+returned from it (see `Reads of queued lines`_). Such reads are returned
+first, and the tail reaches that slot only after at least 14 more lines
+have entered, so the size does not count kept slots. This part rests on
+simulation, where the queue's room checks run in every test, and is not
+proven.
 
 When a snoop times out, the transaction writes its dirty data to memory
 and may allocate a filter entry again, so it can put up to four lines into
