@@ -947,53 +947,58 @@ counted from it.
      - Bound (cycles)
    * - ``test_latency_worst_case``
      - cluster 0, the directed worst case
-     - 248
-     - 1968
+     - 288
+     - 835
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
      - 319
-     - 2375
+     - 1025
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
      - 94, 156, 236
-     - 1982, 9510 to 9574, 2403
+     - 846, 9284 to 9348, 1055
    * - ``test_latency_io`` and its two seeds
      - clusters, AXI ports, engine
      - 108, 133, 132
-     - 3811, 3807 to 3871, 4232
+     - 1914, 1910 to 1974, 2131
    * - ``test_mixed_random`` and its two seeds
      - clusters, AXI ports, engine
      - 138, 166, 256
-     - 3811, 9523 to 9587, 4232
+     - 1914, 9336 to 9400, 2131
    * - ``test_latency_urgent_io`` and its two seeds
      - clusters, AXI ports, engine
      - 108, 158, 276
-     - 3631, 3627 to 3691, 4052
+     - 1662, 1658 to 1722, 1879
    * - ``test_latency_best_effort`` and its two seeds
      - clusters, best-effort AXI ports, engine
      - 163, 162, 288
-     - 1982, 4359 to 4423, 2403
+     - 846, 4133 to 4197, 1055
    * - ``test_latency_stress`` and its three seeds
      - clusters, AXI ports
      - 155, 163
-     - 1982, 4025 to 4089
+     - 846, 4025 to 4089
+   * - ``test_latency_writeback_storm`` and its two seeds
+     - clusters, AXI ports
+     - 120, 126
+     - 675, 4025 to 4089
    * - ``test_mem_random`` and its two seeds
      - clusters, AXI ports
      - 152, 167
-     - 3811, 4025 to 4089
+     - 1914, 4061 to 4125
    * - ``test_dr11_table_swap``
      - clusters across the swap
      - 100
-     - 2038 for cluster 0, 1982 for the others
-   * - ``test_pool_random`` and its two seeds
+     - 902 for cluster 0, 846 for the others
+   * - ``test_pool_random`` and its three seeds
      - pool AXI ports 0 to 6, port 7
      - 113, 161
-     - 8457, 8521
+     - 8581, 8645
    * - ``test_maint_latency``
      - maintenance engine, one-line commands other than clean to physical
        storage, from the start write to the done interrupt
      - 274
-     - 2403
+     - 1055
 
-The largest measured latency is about a seventh of its bound. The term
-checks pass in every test, so no single term went over its figure either.
+The largest measured latency is about a third of its bound (cluster 0's
+288 cycles against 835 in the directed case). The term checks pass in every
+test, so no single term went over its figure either.
