@@ -447,9 +447,15 @@ case, so the bound is not yet proven for the traffic that causes it.
        cluster line, 64 for a best-effort one.
 
 The snoop round and CompAck terms hold only while the clusters keep their
-contracts. A cluster that breaks one costs every other requester at most its
-timeout, because the timer finishes the round or releases the line. The DRAM
-term holds only while DRAM keeps its 40-cycle limit.
+contracts. A cluster that breaks the CompAck contract costs every other
+requester at most its timeout, because the timer releases the line. A late
+snoop answer costs more. The transaction that saw it can put up to four
+lines into the memory write queue instead of two (its dirty data goes to
+memory, and the filter rewrite can start a second back-invalidation), so a
+cluster that keeps answering late can fill the queue. The bounds of the
+other requesters therefore hold only while every cluster keeps its snoop
+contract. The DRAM term holds only while DRAM keeps
+its 40-cycle limit.
 
 Why each term appears once
 --------------------------
