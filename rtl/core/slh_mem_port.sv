@@ -400,7 +400,7 @@ module slh_mem_port
                 armed_q && !rule_broken && budget_left |-> 32'(wq_count_q) <= BudgetMaxLines)
   end
   `SLH_ASSERT(AwOutstandingBelowDramLimit, 32'(wq_count_q) - 32'(wq_unsent_aw_q) <= 16)
-  `SLH_COVER(QueueBeyondHalf, armed_q && (32'(wq_count_q) > WriteDepth / 2))
+  `SLH_COVER(QueueBeyondHalf, 32'(wq_count_q) > WriteDepth / 2)
 `endif
 
 
