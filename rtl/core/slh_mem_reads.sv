@@ -124,20 +124,39 @@ module slh_mem_reads
     end
   end
 
-  // Youngest queued write of the line
-  logic         wq_hit;
-  write_index_t wq_hit_slot;
-  logic         victim_hit;
+  // Youngest queued write of the line. Every slot is compared once, the
+  // matches are turned so that the head sits at bit 0, and the highest one
+  // wins. Reading the queue from the head once per offset would grow with the
+  // square of the depth.
+  logic                            wq_hit;
+  write_index_t                    wq_hit_slot;
+  logic                            victim_hit;
+  logic         [  WriteDepth-1:0] slot_match;
+  logic         [2*WriteDepth-1:0] match_twice;
+  write_index_t                    youngest_offset;
 
   always_comb begin
-    wq_hit = 1'b0;
-    wq_hit_slot = '0;
+    for (int slot = 0; slot < WriteDepth; slot++) begin
+      slot_match[slot] = wq_valid_i[slot] && (wq_line_i[slot] == check_line);
+    end
+  end
+
+  assign match_twice = {slot_match, slot_match} >> wq_head_i;
+  assign wq_hit = slot_match != '0;
+
+  always_comb begin
+    youngest_offset = '0;
     for (int offset = 0; offset < WriteDepth; offset++) begin
-      if (wq_valid_i[wq_head_i+write_index_t'(offset)] &&
-          (wq_line_i[wq_head_i+write_index_t'(offset)] == check_line)) begin
-        wq_hit = 1'b1;
-        wq_hit_slot = wq_head_i + write_index_t'(offset);
+      if (match_twice[offset]) begin
+        youngest_offset = write_index_t'(offset);
       end
+    end
+  end
+
+  always_comb begin
+    wq_hit_slot = '0;
+    if (wq_hit) begin
+      wq_hit_slot = wq_head_i + youngest_offset;
     end
   end
 
@@ -147,20 +166,33 @@ module slh_mem_reads
       victim_line_valid_i, victim_line_i, check_line
   ) || (victim_push_i && (victim_push_line_i == check_line));
 
-  // Reads waiting for the return path, lowest entry first
+  // Reads waiting for the return path, lowest entry first. A read whose line
+  // has had its B goes ahead of the others, because its slot is free and the
+  // queue tail stops at it until the read is served.
   logic   serve_wait_valid;
   entry_t serve_wait_entry;
+  logic   serve_freed_valid;
+  entry_t serve_freed_entry;
 
   always_comb begin
     slot_held_o = '0;
     serve_wait_valid = 1'b0;
     serve_wait_entry = '0;
+    serve_freed_valid = 1'b0;
+    serve_freed_entry = '0;
     for (int e = NumEntries - 1; e >= 0; e--) begin
       if (state_q[e] == ReadServe) begin
         slot_held_o[slot_q[e]] = 1'b1;
         serve_wait_valid = 1'b1;
         serve_wait_entry = entry_t'(e);
+        if (!wq_valid_i[slot_q[e]]) begin
+          serve_freed_valid = 1'b1;
+          serve_freed_entry = entry_t'(e);
+        end
       end
+    end
+    if (serve_freed_valid) begin
+      serve_wait_entry = serve_freed_entry;
     end
   end
 
@@ -215,8 +247,9 @@ module slh_mem_reads
     end
   end
 
-  // AR issue, time-critical reads first and round-robin within a class. An
-  // offered AR stays on its entry until it is taken, as AXI requires.
+  // AR issue, time-critical reads first and round-robin within a class, with
+  // the best-effort turn. An offered AR stays on its entry until it is taken,
+  // as AXI requires.
   logic   [NumEntries-1:0] ar_request;
   logic   [NumEntries-1:0] ar_grant;
   logic                    ar_pending;
@@ -232,8 +265,9 @@ module slh_mem_reads
     end
   end
 
-  slh_prio_arb #(
-      .NUM_REQ(NumEntries)
+  slh_class_arb #(
+      .NUM_REQ(NumEntries),
+      .TURN   (BestEffortTurn)
   ) u_ar_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -22,6 +22,7 @@ module slh_tracker
     input logic            [7:0] snoop_timeout_i,
     input logic            [7:0] compack_timeout_i,
     input requester_mask_t       urgent_hosts_i,
+    input tc_entries_t           tc_entries_i,
     input stamp_t                now_i,
 
     // Admission
@@ -156,7 +157,9 @@ module slh_tracker
   assign adm_error = !adm_i.region.hit || !adm_i.region.host_ok || (adm_i.req.op == OpIllegal);
 
   // Classes. The region's time-critical bit rides on every lookup request of
-  // the entry, and back-invalidation work is urgent in any entry.
+  // the entry, and back-invalidation work is urgent in any entry. Buffer
+  // reads and responses belong to the transaction alone, so they take its own
+  // class.
   entry_mask_t own_urgent;
   entry_mask_t urgent;
 
@@ -177,14 +180,14 @@ module slh_tracker
   line_strb_t  buf_strb;
   logic        buf_superseded;
 
-  slh_tracker_arb #(
+  slh_class_arb #(
       .NUM_REQ(NumEntries),
       .TURN   (BestEffortTurn)
   ) u_buf_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (buf_req),
-      .urgent_i     (urgent),
+      .urgent_i     (own_urgent),
       .advance_i    (1'b1),
       .grant_o      (buf_arb_grant),
       .grant_index_o(buf_arb_index),
@@ -268,7 +271,7 @@ module slh_tracker
     end
   end
 
-  slh_tracker_arb #(
+  slh_class_arb #(
       .NUM_REQ(NumEntries),
       .TURN   (BestEffortTurn)
   ) u_lookup_arb (
@@ -317,7 +320,7 @@ module slh_tracker
     end
   end
 
-  slh_tracker_arb #(
+  slh_class_arb #(
       .NUM_REQ(NumRounds),
       .TURN   (BestEffortTurn)
   ) u_round_arb (
@@ -369,7 +372,7 @@ module slh_tracker
     end
   end
 
-  slh_tracker_arb #(
+  slh_class_arb #(
       .NUM_REQ(NumEntries),
       .TURN   (BestEffortTurn)
   ) u_slc_arb (
@@ -399,10 +402,12 @@ module slh_tracker
     end
   end
 
-  // Memory writes, round-robin with no class because the queue keeps them in
-  // order anyway. The write queue gives a freed line to a tracker write before
-  // the victim buffer, so after each tracker write that went in while a
-  // victim waited, the tracker holds back until that victim is in.
+  // Memory writes, urgent first. Two writes of one line never wait here
+  // together, because an entry hands its line on only once its write is in
+  // the queue, so the queue still sees each line's writes in age order. The
+  // queue gives a freed line to a tracker write before the victim buffer, so
+  // after each tracker write that went in while a victim waited, the tracker
+  // holds back until that victim is in.
   entry_mask_t mem_arb_req;
   entry_mask_t mem_arb_grant;
   entry_t      mem_arb_index;
@@ -421,12 +426,14 @@ module slh_tracker
     end
   end
 
-  slh_rr_arb #(
-      .NUM_REQ(NumEntries)
+  slh_class_arb #(
+      .NUM_REQ(NumEntries),
+      .TURN   (BestEffortTurn)
   ) u_mem_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (mem_arb_req),
+      .urgent_i     (urgent),
       .advance_i    (mem_wr_ready_i),
       .grant_o      (mem_arb_grant),
       .grant_index_o(mem_arb_index),
@@ -460,6 +467,7 @@ module slh_tracker
         .snoop_timeout_i    (snoop_timeout_i),
         .compack_timeout_i  (compack_timeout_i),
         .urgent_hosts_i     (urgent_hosts_i),
+        .tc_entries_i       (tc_entries_i),
         .alloc_i            (alloc_valid_i && (alloc_entry_i == entry_t'(e))),
         .adm_valid_i        (adm_valid_i && (adm_i.entry == entry_t'(e))),
         .adm_i              (adm_i),
@@ -565,6 +573,7 @@ module slh_tracker
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .requester_i     (requester),
+      .urgent_i        (own_urgent),
       .rsp_req_i       (rsp_req),
       .rsp_i           (rsp),
       .rsp_grant_o     (rsp_grant),
@@ -652,7 +661,11 @@ module slh_tracker
   localparam int unsigned UrgentRoundWaitLimit = urgent_grants(NumRounds - 1);
   localparam int unsigned RelaxedWaitLimit = relaxed_grants(1'b1);
   localparam int unsigned ResponseWaitLimit = NumEntries;
-  localparam int unsigned DataWaitLimit = (BeatsPerLine + 1) * NumEntries;
+  // A best-effort line waits at most 8 * (E + uC + 1) cycles, and a requester
+  // holds at most 8 entries, two of them time critical
+  localparam int unsigned MaxRequesterEntries = 8;
+  localparam int unsigned DataWaitLimit =
+      2 * BeatsPerLine * (MaxRequesterEntries + EntriesPerCluster + 1);
 
   entry_mask_t                       urgent_q;
   entry_mask_t                       slc_urgent_q;
@@ -708,12 +721,12 @@ module slh_tracker
             slc_grant[e] || !slc_req[e] || (slc_urgent[e] != slc_urgent_q[e])
         );
         mem_wait_q[e] <= waited(
-            mem_wait_q[e], mem_arb_req[e] && !mem_wr_grant[e] && mem_wr_ready_i, mem_wr_grant[e]
+            mem_wait_q[e],
+            mem_arb_req[e] && !mem_wr_grant[e] && mem_wr_ready_i,
+            mem_wr_grant[e] || (urgent[e] != urgent_q[e])
         );
         buf_wait_q[e] <= waited(
-            buf_wait_q[e],
-            buf_req[e] && !buf_grant[e],
-            !buf_req[e] || buf_grant[e] || (urgent[e] != urgent_q[e])
+            buf_wait_q[e], buf_req[e] && !buf_grant[e], !buf_req[e] || buf_grant[e]
         );
         rsp_wait_q[e] <= waited(
             rsp_wait_q[e], rsp_req[e] && !rsp_grant[e], !rsp_req[e] || rsp_grant[e]
@@ -725,23 +738,80 @@ module slh_tracker
     end
   end
 
+  // Lines one transaction puts into the write queue, victims included. The
+  // queue depth rests on two per transaction, which a timed-out snoop round
+  // can exceed (its dirty data goes to memory and the filter may allocate
+  // again), so such a transaction is not counted.
+  logic        [NumEntries-1:0][1:0] queue_lines_q;
+  entry_mask_t                       round_late_q;
+  entry_mask_t                       queue_line_taken;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      queue_line_taken[e] = (slc_grant[e] && slc_victim[e]) ||
+          (mem_wr_grant[e] && !((mem_wr[e].kind == MemWritePersist) && (mem_wr[e].strb == '0)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_lines_q <= '0;
+      round_late_q  <= '0;
+    end else begin
+      for (int e = 0; e < NumEntries; e++) begin
+        if (alloc_valid_i && (alloc_entry_i == entry_t'(e))) begin
+          queue_lines_q[e] <= '0;
+          round_late_q[e]  <= 1'b0;
+        end else begin
+          if (queue_line_taken[e] && (queue_lines_q[e] != 2'd3)) begin
+            queue_lines_q[e] <= queue_lines_q[e] + 2'd1;
+          end
+          if (snp_done_valid_i && (snp_done_i.entry == entry_t'(e)) &&
+              (snp_done_i.timed_out != '0)) begin
+            round_late_q[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The urgent-first port keeps each line's writes in age order only while no
+  // two writes of one line wait at it together
+  logic same_line_writes;
+
+  always_comb begin
+    same_line_writes = 1'b0;
+    for (int a = 0; a < NumEntries; a++) begin
+      for (int b = a + 1; b < NumEntries; b++) begin
+        if (mem_wr_req[a] && mem_wr_req[b] && (mem_wr[a].line == mem_wr[b].line)) begin
+          same_line_writes = 1'b1;
+        end
+      end
+    end
+  end
+
+  `SLH_ASSERT(OneWritePerLineAtPort, !same_line_writes)
+
   for (genvar e = 0; e < NumEntries; e++) begin : gen_bound
     logic [7:0] entry_limit;
     logic [7:0] slc_limit;
     logic [7:0] round_limit;
+    logic [7:0] own_limit;
 
     assign entry_limit = urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
     assign slc_limit   = slc_urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
     assign round_limit = own_urgent[e] ? 8'(UrgentRoundWaitLimit) : 8'(RelaxedWaitLimit);
+    assign own_limit   = own_urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
 
     `SLH_ASSERT(LookupGrantBounded, lookup_wait_q[e] <= entry_limit)
     `SLH_ASSERT(RoundGrantBounded, round_wait_q[e] <= round_limit)
     `SLH_ASSERT(BackInvalRoundGrantBounded, bi_round_wait_q[e] <= 8'(UrgentRoundWaitLimit))
     `SLH_ASSERT(SlcGrantBounded, slc_wait_q[e] <= slc_limit)
-    `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] < 8'(NumEntries))
-    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= entry_limit)
+    `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] <= entry_limit)
+    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= own_limit)
     `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < 8'(ResponseWaitLimit))
-    `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] < 8'(DataWaitLimit))
+    `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] <= 8'(DataWaitLimit))
+    `SLH_ASSERT(TwoQueueLinesPerTransaction, !round_late_q[e] |-> queue_lines_q[e] <= 2'd2)
   end
 `endif
 
