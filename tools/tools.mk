@@ -29,3 +29,6 @@ endef
 
 # Versions, as each tool prints them
 TOOL_VERSIONS_CMD := poppy --version; gatesyn --version; laypnr --version; eqcheck --version
+
+# Router: the stock flow runs laypnr in place of openroad
+LAYOUT_EXE := $(shell command -v laypnr)
