@@ -193,3 +193,47 @@ tool-versions:
 	@$(TOOL_VERSIONS_CMD)
 	@verilator --version
 	@slang --version
+
+# Layout of hn at the layout sizes in the stock flow, stage by stage. PNR_DIR
+# can point outside the repository, and PNR_CORES sets the router's threads.
+# make pnr-STAGE runs the flow up to one stage (floorplan, place, cts, grt,
+# route or finish) and keeps what earlier runs left.
+FLOW_HOME  ?= /opt/orfs/flow
+PNR_DIR    ?= $(BUILD_DIR)/pnr
+PNR_CORES  ?= $(JOBS)
+PNR_STAGES := synth floorplan place cts grt route finish
+PNR_WORK    = $(abspath $(PNR_DIR))
+PNR_NETLIST = $(PNR_WORK)/synth/$(TOP_hn).v
+PNR_RESULTS = $(PNR_WORK)/results/$(PLATFORM)/hn/base
+RTL_FILES  := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+
+# The flow takes the netlist as it is. Its own synthesis outputs are marked
+# old after its synth stage, or every call would start again from there, so
+# a stage first hands the flow a netlist that has changed since.
+define layout_stage
+$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
+  WORK_HOME=$(PNR_WORK) SYNTH_NETLIST_FILES=$(PNR_NETLIST) OPENROAD_EXE=$(LAYOUT_EXE) \
+  NUM_CORES=$(PNR_CORES) \
+  $(if $(filter-out synth,$(1)),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc) $(1)
+endef
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_STAGES))
+pnr: $(PNR_NETLIST)
+	@for stage in $(PNR_STAGES); do $(MAKE) --no-print-directory pnr-$$stage; done
+	$(PYTHON) pnr/read_layout.py $(PNR_WORK)
+
+$(PNR_NETLIST): $(RTL_FILES) syn/slh.sdc syn/settings.mk tools/synth.tcl
+	@mkdir -p $(dir $@)
+	@echo "synth hn for the layout: log in $(dir $@)synth.log"
+	@$(call synth_run,$(TOP_hn),rtl/hn.f,$(dir $@),$(SYNTH_PARAMS_layout)) \
+	  > $(dir $@)synth.log 2>&1 || { tail -n 20 $(dir $@)synth.log; rm -f $@; exit 1; }
+
+$(addprefix pnr-,$(PNR_STAGES)): pnr-%: $(PNR_NETLIST)
+	@if [ -z "$(LAYOUT_EXE)" ]; then echo "ERROR: the router is not installed"; exit 1; fi
+	@echo "pnr $*: log in $(PNR_WORK)/stage-$*.log"
+	@start=$$SECONDS; \
+	{ cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || $(call layout_stage,synth); } > $(PNR_WORK)/stage-$*.log 2>&1 \
+	  || { tail -n 30 $(PNR_WORK)/stage-$*.log; echo "ERROR: pnr $* failed to take the netlist"; exit 1; }; \
+	$(call layout_stage,$*) >> $(PNR_WORK)/stage-$*.log 2>&1 \
+	  || { tail -n 30 $(PNR_WORK)/stage-$*.log; echo "ERROR: pnr $* failed"; exit 1; }; \
+	echo "pnr $*: done in $$((SECONDS - start)) s"

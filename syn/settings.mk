@@ -32,3 +32,6 @@ export ADDITIONAL_GDS       = $(foreach name,$(SRAM_NAMES),$(SG13G2)/sg13g2_sram
 # Sizes of each build at full size
 SYNTH_PARAMS_hn   := SlcKib=128 FilterEntries=4096
 SYNTH_PARAMS_pool := SlcKib=128
+
+# Sizes of hn in the layout
+SYNTH_PARAMS_layout := SlcKib=32 FilterEntries=1024
