@@ -34,8 +34,8 @@ export PDN_TCL             = $(PNR_HOME)/pdn.tcl
 export PLACE_PINS_ARGS = -exclude top:* -exclude bottom:*
 
 # Placement and repair
-# Global placement is not timing driven. On 870,000 instances each of its
-# virtual repairs took some 20 minutes, while the netlist kept +2.8 ns of
+# Global placement is not timing driven. On 870,000 instances its first
+# virtual repair alone took some 20 minutes, while the netlist kept +2.8 ns of
 # setup slack after the floorplan's repair, and the resize step after it
 # repairs the design anyway.
 export PLACE_DENSITY      = 0.62
