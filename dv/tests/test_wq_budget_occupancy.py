@@ -62,7 +62,7 @@ class QueueWatch:
         core = dut.u_dut.u_core
         self.clock = dut.clk_i
         self.port = core.u_mem_port
-        self.alloc = core.alloc_valid_i
+        self.alloc = core.alloc_valid
         self.largest = 0
         self.lines_in = 0
         self.admissions = 0

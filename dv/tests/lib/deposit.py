@@ -2,7 +2,7 @@
 
 from cocotb.triggers import FallingEdge
 
-MONITOR = "u_dut.u_regs.u_monitor"
+MONITOR = "u_dut.u_core.u_regs.u_monitor"
 MAINT_REGS = "u_dut.u_core.u_maint.u_regs"
 
 # Register arrays by name in the register map: (block, flop, element width).
