@@ -393,11 +393,13 @@ case, so the bound is not yet proven for the traffic that causes it.
    * - Room in the write queue
      - ``H``, ``Hm``, ``B`` (``Wq``)
      - None under the slot budget. A tracker write waits for its grant at
-       the urgent-first port only, 13 cycles. A write that meets a victim
-       of its own line in the victim path would wait for it, but the
-       entry that evicted the line keeps it until the victim read is
-       granted, and the line's next transaction needs its lookup before it
-       can write, by which time the victim is in the queue.
+       the urgent-first port, 13 cycles. A write that meets a victim of its
+       own line in the victim path would wait for it, but the entry that
+       evicted the line keeps it until the victim read is granted, and the
+       line's next transaction needs its lookup before it can write, by
+       which time the victim is in the queue. ``Wq`` still counts the 6
+       cycles of that wait (19 in all), because the queue's room checks
+       show it only under the budget.
    * - Victim in the SLC victim buffer
      - ``S`` (DRAM read)
      - A read of a line that is on its way from the SLC to the write queue
