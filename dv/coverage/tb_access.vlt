@@ -3,3 +3,14 @@
 // The Python agents drive and read the flat signals of the testbench tops only
 public_flat_rw -module "tb_hn" -var "*"
 public_flat_rw -module "tb_memory" -var "*"
+
+// Flops and strobes that some hn tests read or set through the hierarchy
+public_flat_rw -module "slh_home_core" -var "alloc_valid"
+public_flat_rw -module "slh_mem_port" -var "wq_count_q"
+public_flat_rw -module "slh_mem_port" -var "push_wr"
+public_flat_rw -module "slh_mem_port" -var "push_victim"
+public_flat_rw -module "slh_mem_port" -var "armed_q"
+public_flat_rw -module "slh_monitor" -var "over_count_q"
+public_flat_rw -module "slh_monitor" -var "event_count_q"
+public_flat_rw -module "slh_maint_regs" -var "lines_q"
+public_flat_rw -module "slh_maint_regs" -var "errors_q"
