@@ -528,3 +528,90 @@ worked cases through it without reading the RTL.
      - A partial write reads its line through the same compare as any
        read, so it merges over the newest queued or victim line.
      - ``test_mem_partial`` (``test_mem_partial_over_queue``)
+
+Review of the write queue without room waits
+--------------------------------------------
+
+The next plan takes the room waits out of the hold paths. The write queue
+is sized from the slot budget (two lines per admitted transaction, one
+admission per slot, one line drained every 4 cycles) so that it never
+refuses a line, the port into it and each requester's response and data
+channels become urgent first, and the contenders are counted with
+time-critical work only in reserved entries. A reviewer who had no part in
+it read the RTL and tried to break it before the change was built.
+RV4-9 to RV4-12 were cases that hold: one admission per slot, no other
+transaction with three lines, the drain pace within the DRAM rules, and
+per-line age order at an urgent-first port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 9 29 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RV4-1
+     - A best-effort entry with an open back-invalidation is urgent, so the
+       lookup and the write-queue port still see 12 urgent entries and not
+       the plan's 9.
+     - high
+     - The counts are per resource: 12 at the lookup and the write-queue
+       port, 9 at the port buffer read and the DRAM read address, 16 at
+       the SLC data port.
+     - term checks in every test
+   * - RV4-2
+     - A queue slot held for a waiting return keeps the tail from moving
+       while the rest of the queue is free, so the queue refuses lines
+       below its size.
+     - high
+     - Returns of lines that already had their B go first, so a freed
+       slot is held only briefly. The size does not count held slots, and
+       that rests on simulation, not on a derivation.
+     - ``QueueTakesTrackerLine`` and ``QueueTakesVictim`` in every test,
+       ``memory_random_deep``
+   * - RV4-3
+     - A queue behind single-port SRAM gets a bubble per line on W and
+       drains slower than the budget fills it.
+     - high
+     - The 64 lines stay in registers, so W runs back to back.
+     - ``OccupancyWithinBudget`` in every test,
+       ``test_wq_budget_occupancy``, ``test_latency_writeback_storm``
+   * - RV4-4
+     - After a late snoop answer, one transaction can put up to four lines
+       into the queue (its victim, the in-time dirty line and the dirty line
+       of the back-invalidation that the filter rewrite starts).
+     - medium
+     - Not designed out. The specification states that the other
+       requesters' bounds hold only while every cluster keeps its snoop
+       contract, and the line count is checked only for transactions
+       without a late answer.
+     - ``TwoQueueLinesPerTransaction`` in every test. No directed test of
+       the late case.
+   * - RV4-5
+     - A response channel that takes the tracker's urgent mask treats a
+       best-effort entry with an open back-invalidation as urgent.
+     - medium
+     - The channels use the transaction's own class.
+     - ``reply_unit``, ``UrgentLineWaitBounded`` in every test
+   * - RV4-6
+     - A tracker write waits while a victim of its own line is still on its
+       way to the queue.
+     - medium
+     - ``Wq`` counts 6 more cycles for it.
+     - cover ``WriteMeetsItsVictim``, term checks in every test
+   * - RV4-7
+     - ``Wp`` grows with the queue's depth, to 308 cycles at 64 lines.
+     - medium
+     - ``Wp`` comes from the derived largest occupancy (50 lines), 252
+       cycles.
+     - ``OccupancyWithinBudget`` in every test. ``test_maint_latency``
+       does not yet measure a clean to physical storage under load.
+   * - RV4-8
+     - The plan's estimate of about 780 cycles rests on two errors that
+       cancel.
+     - low
+     - The bound is derived again: 846 cycles for a cluster under the
+       reset table, against 384.
+     - ``test_latency_worst_case`` (measured beside the bound)

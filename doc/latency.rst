@@ -50,8 +50,10 @@ Terms
        table.
    * - ``A``
      - Admission (the slot's first cycle) to release. The scheduler
-       registers its choice, the region lookup takes one registered cycle
-       and the tracker's line compare one more.
+       registers its choice and the tracker's line compare takes one more
+       cycle. The region lookup now runs before eligibility, so this is two
+       cycles, and the figures keep the 3 of the earlier design as an
+       upper bound.
      - 3
    * - ``S``
      - Service, from release to the cycle the last response beat leaves
@@ -724,8 +726,10 @@ takes cluster 3's dirty copy to the write queue, a back-invalidation of L
 answered in the contract's last cycle, and a ReadUnique of L from each of
 clusters 1, 2 and 3. Every DRAM read takes exactly 40 cycles, every snoop is
 answered at the contract's edge and every CompAck comes after exactly 8
-cycles. ``make test`` measures 248 cycles (``MAX_LATENCY``) against a bound
-of 835 for a read.
+cycles. The AXI ports keep L out of the SLC until the engine's write of L
+has left the write queue, so every read of L on the chain goes to DRAM, and
+the test checks that it did. ``make test`` measures 288 cycles
+(``MAX_LATENCY``) against a bound of 835 for a read.
 
 The case reaches every term, but none of them near its figure. The chain
 ahead is admitted during our own slot wait, so ``W`` and the chain overlap
