@@ -12,7 +12,7 @@ SLC_SETS = 256
 SETS_PER_CLUSTER = 2
 LINES_PER_SET = 14
 IO_LINES = 64
-WARMUP = 600
+WARMUP = 2400
 # Write responses this late break the DRAM contract, which is what fills the
 # write queue at the admission rate. Latency bounds do not hold then, so the
 # test checks data and progress only.
