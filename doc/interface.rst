@@ -1537,8 +1537,10 @@ The schedule has 32 slots of 8 cycles, so a frame is 256 cycles. Each slot
 of the active table names one requester, or 15 for idle. A value that names
 no requester of the build is treated as idle. At the first cycle of a slot,
 the slot owner is admitted if it is eligible. Otherwise the slot is
-reclaimed and a round-robin arbiter admits one eligible requester. At most
-one transaction is admitted per slot.
+reclaimed and a round-robin arbiter admits one eligible requester: the
+first eligible one after the requester admitted in the last reclaimed slot,
+in requester order. An owner admitted in its own slot does not move that
+turn. At most one transaction is admitted per slot.
 
 Only the oldest pending request of a requester (its head) can be admitted.
 A requester is eligible when its head is complete (write data is in the port
@@ -2169,8 +2171,9 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
    * - 0xA10
      - ``COMPACK_LOG``
      - RO, W1C
-     - [0] valid (write 1 to clear the log), [1] overflow, [7:4] cluster,
-       [13:8] transaction tag
+     - [0] valid (write 1 to clear the log), [1] overflow, [7:4] cluster
+       number (0 to 3, unlike the mask of ``SNOOP_LOG``), [13:8]
+       transaction tag
    * - 0xA14, 0xA18
      - ``COMPACK_LOG_LINE_LO``, ``_HI``
      - RO
