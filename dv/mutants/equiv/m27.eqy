@@ -24,6 +24,9 @@ gold-nomatch u_port.u_reads.victim_hit
 gold-nomatch u_port.u_reads.serve
 gold-nomatch u_port.u_reads.serve_*
 gold-nomatch u_port.u_reads.queue_match
+gold-nomatch u_port.u_reads.slot_match
+gold-nomatch u_port.u_reads.match_twice
+gold-nomatch u_port.u_reads.youngest_offset
 gold-nomatch u_port.u_reads.take_*
 gold-nomatch u_port.u_reads.wait_victim
 
