@@ -1628,7 +1628,10 @@ Software writes the shadow table and sets ``SWAP``. The active table is
 replaced at the next frame boundary (the first cycle of slot 0), and the
 admission decided in that cycle already uses the new table. A ``SWAP``
 write whose access phase is in the last cycle of a frame still swaps at the
-boundary that follows it. Transactions admitted before are not affected.
+boundary that follows it. The swap copies the shadow table as it is in that
+cycle, so a ``SHADOW_SLOT`` write made while the swap is pending is part of
+it, and the shadow table keeps its contents after the swap. Transactions
+admitted before are not affected.
 
 Regions
 ~~~~~~~
