@@ -456,6 +456,28 @@ module slh_tracker
 
   assign persist_error = mem_wr_done_i.err != ErrOkay;
 
+  // TC_ENTRIES for the term checks. A lowered field keeps its old value until
+  // the tracker is empty, because transactions admitted under the old value
+  // can still be in flight.
+  tc_entries_t tc_checked_q;
+  tc_entries_t tc_checked;
+
+  always_comb begin
+    for (int c = 0; c < NumClusters; c++) begin
+      tc_checked[c] = (tc_entries_i[c] > tc_checked_q[c]) ? tc_entries_i[c] : tc_checked_q[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tc_checked_q <= '0;
+    end else if (busy == '0) begin
+      tc_checked_q <= tc_entries_i;
+    end else begin
+      tc_checked_q <= tc_checked;
+    end
+  end
+
   // Entries
   for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
     slh_tracker_entry #(
@@ -467,7 +489,7 @@ module slh_tracker
         .snoop_timeout_i    (snoop_timeout_i),
         .compack_timeout_i  (compack_timeout_i),
         .urgent_hosts_i     (urgent_hosts_i),
-        .tc_entries_i       (tc_entries_i),
+        .tc_entries_i       (tc_checked),
         .alloc_i            (alloc_valid_i && (alloc_entry_i == entry_t'(e))),
         .adm_valid_i        (adm_valid_i && (adm_i.entry == entry_t'(e))),
         .adm_i              (adm_i),

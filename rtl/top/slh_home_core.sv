@@ -383,28 +383,6 @@ module slh_home_core
     end
   end
 
-  // TC_ENTRIES for the term checks. A lowered field keeps its old value until
-  // the tracker is empty, because transactions admitted under the old value
-  // can still be in flight.
-  tc_limit_t [NumClusters-1:0] tc_checked_q;
-  tc_limit_t [NumClusters-1:0] tc_checked;
-
-  always_comb begin
-    for (int c = 0; c < NumClusters; c++) begin
-      tc_checked[c] = (tc_limit[c] > tc_checked_q[c]) ? tc_limit[c] : tc_checked_q[c];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      tc_checked_q <= {NumClusters{TcLimitReset}};
-    end else if (entry_busy == '0) begin
-      tc_checked_q <= tc_limit;
-    end else begin
-      tc_checked_q <= tc_checked;
-    end
-  end
-
   // Tracker
   logic                                       lookup_req_valid;
   slh_core_pkg::lookup_req_t                  lookup_req;
@@ -448,7 +426,7 @@ module slh_home_core
       .snoop_timeout_i       (cfg.snoop_timeout),
       .compack_timeout_i     (cfg.compack_timeout),
       .urgent_hosts_i        (urgent_hosts),
-      .tc_entries_i          (tc_checked),
+      .tc_entries_i          (tc_limit),
       .now_i                 (now),
       .alloc_valid_i         (alloc_valid),
       .alloc_entry_i         (alloc_entry),
