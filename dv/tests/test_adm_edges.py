@@ -46,6 +46,82 @@ def owned_start(clock, after):
     return cycle
 
 
+class EdgeBench:
+    """Cluster 0 with a time-critical read A held over its slot start S and
+    a read B waiting, and the cycle of the first DRAM ARVALID of each line."""
+
+    def __init__(self, env, accesses, clock, delay):
+        self.env = env
+        self.accesses = accesses
+        self.clock = clock
+        self.delay = delay
+        self.agent = env.clusters[0]
+        self.reads = {}
+        accept = env.dram.accept_read
+
+        def accepted(cycle, ident, address):
+            self.reads.setdefault(line_of(address), env.dram.ar_since)
+            accept(cycle, ident, address)
+
+        env.dram.accept_read = accepted
+
+    @classmethod
+    async def create(cls, dut, regions, seed):
+        env = await start(dut, regions=regions, seed=seed, watchdog=60_000)
+        env.dram.slowest = True
+        accesses = ApbAccesses(env)
+        clock = await find_slot_clock(env, accesses)
+        delay = await host_delay(env, accesses)
+        return cls(env, accesses, clock, delay)
+
+    async def trial(self, first, second, name, address, value, lead, lag, opening, what):
+        """A on line first and B on line second around cluster 0's next own
+        slot start S, with a write of value to register name at address in
+        cycle S - lead that
+        applies to admissions from the write's cycle + lag. When opening, the
+        write lets B in, otherwise it keeps B out. Returns a message when B
+        was admitted in the wrong slot, or None."""
+        env = self.env
+        slot = owned_start(self.clock, env.cycle + 80)
+
+        # A alone in the reclaimed slot three slots before S. B is ready
+        # before the slot ahead of S when the write opens, and only for S
+        # when it closes.
+        await at_cycle(env, slot - 3 * SLOT_CYCLES - 6)
+        held = self.agent.request(Req.READ_SHARED, first)
+        await at_cycle(env, slot - 18 if opening else slot - 6)
+        waiting = self.agent.request(Req.READ_SHARED, second)
+        written = await write_at(env, self.accesses, self.delay, address, value, slot - lead)
+        if written is None:
+            env.fail(f"{name} write missed cycle {slot - lead}")
+        await held.finished.wait()
+        await waiting.finished.wait()
+        for txn in (held, waiting):
+            if txn.line not in self.reads:
+                env.fail(f"no DRAM read of {txn.line:#x}")
+        if held.compack_cycle <= slot:
+            env.fail(f"A was no longer live at the slot start in cycle {slot}")
+        pipeline = self.reads[first] - (slot - 3 * SLOT_CYCLES)
+        if not 0 < pipeline < SLOT_CYCLES:
+            env.fail(f"A went to DRAM {pipeline} cycles after the slot it was meant for")
+        admitted = self.reads[second] - pipeline
+        applies = written + lag <= slot
+        message = None
+        what = f"{what} by a write {lead} cycles before the slot start in cycle {slot}"
+        if opening:
+            expected = slot if applies else slot + SLOT_CYCLES
+            if admitted != expected:
+                message = f"{what}: B admitted in cycle {admitted}, expected {expected}"
+        elif applies and admitted <= slot:
+            message = f"{what}: B admitted in cycle {admitted}, beside A at limit 1"
+        elif not applies and admitted != slot:
+            message = f"{what}: B admitted in cycle {admitted}, expected {slot}"
+        for txn in (held, waiting):
+            if self.agent.state(txn.line) in (State.SC, State.UC):
+                self.agent.silent_evict(txn.line)
+        return message
+
+
 @cocotb.test()
 async def test_adm_limit_edge(dut):
     """Cluster 0 holds a time-critical read A and has a second one, B,
@@ -56,69 +132,23 @@ async def test_adm_limit_edge(dut):
     lets B in at S. Where B was admitted is read from its DRAM ARVALID,
     taking A's delay from admission to ARVALID, because A was admitted alone
     in a known slot."""
-    env = await start(dut, regions=admission_regions(), seed=472, watchdog=60_000)
-    env.dram.slowest = True
+    bench = await EdgeBench.create(dut, admission_regions(), 472)
+    env = bench.env
     regs = env.regs
-    accesses = ApbAccesses(env)
-    clock = await find_slot_clock(env, accesses)
-    delay = await host_delay(env, accesses)
-    agent = env.clusters[0]
-    reads = {}
-    accept = env.dram.accept_read
-
-    def accepted(cycle, ident, address):
-        reads.setdefault(line_of(address), env.dram.ar_since)
-        accept(cycle, ident, address)
-
-    env.dram.accept_read = accepted
     wrong = []
     line = line_of(TC_BASE) + 0x400
     for raising in (True, False):
         for lead in LIMIT_LEADS:
             await env.quiesce()
             await regs.write(TC_ENTRIES, ONE_FOR_CLUSTER_0 if raising else TWO_FOR_CLUSTER_0)
-            slot = owned_start(clock, env.cycle + 80)
-            first, second = line, line + 1
+            message = await bench.trial(line, line + 1, "TC_ENTRIES", TC_ENTRIES,
+                                        TWO_FOR_CLUSTER_0 if raising else ONE_FOR_CLUSTER_0, lead, 1, raising,
+                                        f"limit {'raised' if raising else 'lowered'}")
             line += 2
-
-            # A alone in the reclaimed slot three slots before S. B is ready
-            # before the slot ahead of S when the limit goes up, and only for S
-            # when it goes down.
-            await at_cycle(env, slot - 3 * SLOT_CYCLES - 6)
-            held = agent.request(Req.READ_SHARED, first)
-            await at_cycle(env, slot - 18 if raising else slot - 6)
-            waiting = agent.request(Req.READ_SHARED, second)
-            written = await write_at(env, accesses, delay, TC_ENTRIES,
-                                     TWO_FOR_CLUSTER_0 if raising else ONE_FOR_CLUSTER_0, slot - lead)
-            if written is None:
-                env.fail(f"TC_ENTRIES write missed cycle {slot - lead}")
-            await held.finished.wait()
-            await waiting.finished.wait()
-            for txn in (held, waiting):
-                if txn.line not in reads:
-                    env.fail(f"no DRAM read of {txn.line:#x}")
-            if held.compack_cycle <= slot:
-                env.fail(f"A was no longer live at the slot start in cycle {slot}")
-            pipeline = reads[first] - (slot - 3 * SLOT_CYCLES)
-            if not 0 < pipeline < SLOT_CYCLES:
-                env.fail(f"A went to DRAM {pipeline} cycles after the slot it was meant for")
-            admitted = reads[second] - pipeline
-            applies = written + 1 <= slot
-            what = (f"limit {'raised' if raising else 'lowered'} by a write {lead} cycles before the slot start "
-                    f"in cycle {slot}")
-            if raising:
-                expected = slot if applies else slot + SLOT_CYCLES
-                if admitted != expected:
-                    wrong.append(f"{what}: B admitted in cycle {admitted}, expected {expected}")
-            elif applies and admitted <= slot:
-                wrong.append(f"{what}: B admitted in cycle {admitted}, beside A at limit 1")
-            elif not applies and admitted != slot:
-                wrong.append(f"{what}: B admitted in cycle {admitted}, expected {slot}")
-            for txn in (held, waiting):
-                if agent.state(txn.line) in (State.SC, State.UC):
-                    agent.silent_evict(txn.line)
+            if message:
+                wrong.append(message)
     await regs.write(TC_ENTRIES, TWO_FOR_CLUSTER_0)
-    accesses.running = False
+    bench.accesses.running = False
     for message in wrong:
         env.log.error(message)
     if wrong:
@@ -136,21 +166,9 @@ async def test_adm_region_edge(dut):
     critical again with w = S - 2 keeps B out at S, and with w = S - 1 lets
     B in at S. Slots are read from DRAM ARVALID as in the limit test."""
     flip = RegionSetting(4, FLIP_BASE, FLIP_LIMIT, ALL_REQUESTERS, shareable=True, time_critical=True)
-    env = await start(dut, regions=admission_regions() + [flip], seed=473, watchdog=60_000)
-    env.dram.slowest = True
+    bench = await EdgeBench.create(dut, admission_regions() + [flip], 473)
+    env = bench.env
     regs = env.regs
-    accesses = ApbAccesses(env)
-    clock = await find_slot_clock(env, accesses)
-    delay = await host_delay(env, accesses)
-    agent = env.clusters[0]
-    reads = {}
-    accept = env.dram.accept_read
-
-    def accepted(cycle, ident, address):
-        reads.setdefault(line_of(address), env.dram.ar_since)
-        accept(cycle, ident, address)
-
-    env.dram.accept_read = accepted
     await regs.write(TC_ENTRIES, ONE_FOR_CLUSTER_0)
     control = REGION + REGION_STRIDE * flip.index
     critical = 1 | (1 << 1) | (1 << 2) | (0xFF << 8) | (ALL_REQUESTERS << 16)
@@ -162,45 +180,15 @@ async def test_adm_region_edge(dut):
         for lead in REGION_LEADS:
             await env.quiesce()
             await regs.write(control, critical if relaxing else relaxed)
-            slot = owned_start(clock, env.cycle + 80)
-            first, second = held_line, waiting_line
+            message = await bench.trial(held_line, waiting_line, "REGION_CTRL", control,
+                                        relaxed if relaxing else critical, lead, 2, relaxing,
+                                        f"region turned {'best-effort' if relaxing else 'time-critical'}")
             held_line += 1
             waiting_line += 1
-
-            await at_cycle(env, slot - 3 * SLOT_CYCLES - 6)
-            held = agent.request(Req.READ_SHARED, first)
-            await at_cycle(env, slot - 18 if relaxing else slot - 6)
-            waiting = agent.request(Req.READ_SHARED, second)
-            written = await write_at(env, accesses, delay, control, relaxed if relaxing else critical, slot - lead)
-            if written is None:
-                env.fail(f"REGION_CTRL write missed cycle {slot - lead}")
-            await held.finished.wait()
-            await waiting.finished.wait()
-            for txn in (held, waiting):
-                if txn.line not in reads:
-                    env.fail(f"no DRAM read of {txn.line:#x}")
-            if held.compack_cycle <= slot:
-                env.fail(f"A was no longer live at the slot start in cycle {slot}")
-            pipeline = reads[first] - (slot - 3 * SLOT_CYCLES)
-            if not 0 < pipeline < SLOT_CYCLES:
-                env.fail(f"A went to DRAM {pipeline} cycles after the slot it was meant for")
-            admitted = reads[second] - pipeline
-            applies = written + 2 <= slot
-            what = (f"region turned {'best-effort' if relaxing else 'time-critical'} by a write {lead} cycles "
-                    f"before the slot start in cycle {slot}")
-            if relaxing:
-                expected = slot if applies else slot + SLOT_CYCLES
-                if admitted != expected:
-                    wrong.append(f"{what}: B admitted in cycle {admitted}, expected {expected}")
-            elif applies and admitted <= slot:
-                wrong.append(f"{what}: B admitted in cycle {admitted}, beside A at limit 1")
-            elif not applies and admitted != slot:
-                wrong.append(f"{what}: B admitted in cycle {admitted}, expected {slot}")
-            for txn in (held, waiting):
-                if agent.state(txn.line) in (State.SC, State.UC):
-                    agent.silent_evict(txn.line)
+            if message:
+                wrong.append(message)
     await regs.write(TC_ENTRIES, TWO_FOR_CLUSTER_0)
-    accesses.running = False
+    bench.accesses.running = False
     for message in wrong:
         env.log.error(message)
     if wrong:
