@@ -40,6 +40,7 @@ class PortWrite:
     opcode: Req
     data: bytes
     superseded: bool = False
+    admitted: bool = False
 
 
 @dataclass
@@ -292,8 +293,10 @@ class HomeModel:
             if opcode == Snp.SHARED:
                 answer = SnoopAnswer(answer.state, pending.data, False)
             else:
+                # An admitted write-back may already own an SLC way, so it
+                # still writes and the snoop only gets a dirty copy
                 answer = SnoopAnswer(State.I, pending.data, True)
-                pending.superseded = True
+                pending.superseded = not pending.admitted
         self.set_copy(cluster, line, answer.state, self.copy_data(cluster, line))
         return answer
 
@@ -339,6 +342,11 @@ class HomeModel:
             self.set_copy(cluster, line, State.UC, bytes(data))
         elif state == State.SD:
             self.set_copy(cluster, line, State.SC, bytes(data))
+
+    def admit_write(self, cluster, line):
+        """The write-back has left its port's admission queue, so a later
+        invalidating snoop no longer supersedes it."""
+        self.port_writes[cluster][line].admitted = True
 
     def issue_evict(self, cluster, line):
         self.set_copy(cluster, line, State.I)

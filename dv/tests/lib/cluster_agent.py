@@ -203,6 +203,8 @@ class ClusterAgent:
         self.free_ids = list(range(TXN_ID_COUNT))
         self.request_cycle = None
         self.history = []
+        self.request_credit_cycles = []
+        self.write_credit_cycles = []
 
     def on_reset(self):
         """The cluster is reset with the home: every line and credit is gone."""
@@ -320,10 +322,12 @@ class ClusterAgent:
         pins = self.pins
         if activity & 1:
             self.request_credits += 1
+            self.request_credit_cycles.append(cycle)
             if self.request_credits > REQUEST_CREDITS:
                 self.fail(f"holds {self.request_credits} request credits, more than the port's {REQUEST_CREDITS}")
         if activity & 2:
             self.write_credits += 1
+            self.write_credit_cycles.append(cycle)
             if self.write_credits > WRITE_CREDITS:
                 self.fail(f"holds {self.write_credits} write-back credits, more than the port's {WRITE_CREDITS}")
         if activity & 4:
