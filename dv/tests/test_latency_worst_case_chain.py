@@ -1,0 +1,298 @@
+"""Directed worst case of a cluster's latency on a same-line chain that passes its line."""
+
+import random
+
+import cocotb
+
+from lib.bounds import line_bound, reset_table
+from lib.chain_cases import at_cycle, expect_no_timeouts, normal_timing, pin_log, round_of, slow_chain, snoops_to
+from lib.cluster_agent import SNOOP_CONTRACT
+from lib.latency import LatencyChecker
+from lib.maint import CMD_START, MAINT_CMD, Maintenance, by_address
+from lib.registers import CLUSTERS, IO_PORTS, MAX_LATENCY, RegionSetting
+from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, NONSHARED_BASE, NONSHARED_LIMIT, SHARED_BASE, \
+    SHARED_LIMIT, best_effort_line, cluster_step, expect_equal, expect_outcome, final_image, shared_line, start
+from lib.traffic import IoTraffic
+from model.encodings import FRAME_CYCLES, MAINT_REQUESTER, SLOT_CYCLES, Req, Snp, line_of, tagged_line
+from model.maint_model import MaintOp
+from test_latency_worst_case import frame_start, slot_phase
+
+FILTER_SETS = 512
+MEASURED = 0
+PREDECESSORS = (1, 2, 3)
+REQUIRED_BOUND = 384
+DRAM_LIMIT = 40
+
+# Pin cycles relative to the start of the frame, as in the first worst
+# case: the engine's clean gets slot 31, the evicting read slot 0, the
+# predecessors slots 2, 4 and 6, and the measured ReadUnique, held in the
+# port behind the evicting read, becomes eligible two cycles after slot 0
+# started and waits for slot 8. The other clusters' second entries take
+# slots 26, 28 and 30 with reads of lines of their own.
+ENGINE_START = -56
+EVICTING_REQUEST = -5
+MEASURED_REQUEST = -4
+PREDECESSOR_REQUEST = {1: 10, 2: 26, 3: 42}
+BUSY_REQUEST = {1: -52, 2: -36, 3: -20}
+ELIGIBLE = 2
+
+IO_LINES = 48
+SATURATING_WORKERS = 16
+CHAIN_INDEX = 96
+BUSY_INDEX = 700
+
+# Contract and structure figures (latency bound section)
+TC_ENTRIES_RESET = 2
+CLUSTER_READ_ENTRIES = 11
+LOOKUP, SNOOP_ROUND, DRAM_READ, SLC_READ, RESPONSE, COMPACK, WRITE = 3, 32, 46, 4, 2, 12, 5
+VICTIM_PATH, DROP, ADMISSION, URGENT_RUN, SLC_CONTENDERS = 6, 4, 3, 8, 15
+
+
+def regions():
+    """L's region fills no SLC way, so the chain's one read of L goes to
+    DRAM. The AXI ports run time-critical work on lines of their own, in one
+    region that fills no way (DRAM reads and write-queue writes) and one
+    that stays in the SLC (SLC data port)."""
+    return [
+        RegionSetting(0, SHARED_BASE, SHARED_LIMIT, CLUSTERS | 1 << MAINT_REQUESTER, shareable=True,
+                      time_critical=True, way_mask=0),
+        RegionSetting(1, BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, IO_PORTS, shareable=False, time_critical=True,
+                      way_mask=0),
+        RegionSetting(2, NONSHARED_BASE, NONSHARED_LIMIT, IO_PORTS, shareable=False, time_critical=True),
+    ]
+
+
+def turns(count):
+    return 1 + count // URGENT_RUN
+
+
+def cluster_read_bound(slot_gap):
+    """L(r) = W + A + P x H + Hm + B + S for a cluster read on L, derived
+    from the latency bound section with this test's region table. Every
+    cluster, AXI port and the engine is in a time-critical host mask, so
+    every entry is an urgent contender at the lookup and the write-queue
+    port."""
+    urgent_transactions = 4 * TC_ENTRIES_RESET + 4 + 1
+    urgent_entries = CLUSTER_READ_ENTRIES + 4 + 1
+    urgent_rounds = urgent_transactions + CLUSTER_READ_ENTRIES
+    n, n_t, n_r = urgent_entries - 1, urgent_transactions - 1, urgent_rounds - 1
+    buffer_wait = n_t + turns(n_t)
+    lookup_wait = 2 * (n + turns(n)) + 1
+    round_wait = n_r + turns(n_r)
+    slc_wait = SLC_CONTENDERS + turns(SLC_CONTENDERS)
+    address_wait = 2 * (n_t + turns(n_t) + 1)
+    queue_wait = n + turns(n) + VICTIM_PATH
+    victim_wait = slc_wait + 1
+
+    def channel(own_urgent):
+        return 4 * (own_urgent + turns(own_urgent - 1))
+
+    def settle(write_data):
+        time = lookup_wait + LOOKUP + max(round_wait + SNOOP_ROUND, address_wait + DRAM_READ, slc_wait + SLC_READ)
+        return time + (buffer_wait + 1 if write_data else 0)
+
+    def last_paths(time):
+        return max(max(time, lookup_wait + LOOKUP + victim_wait) + slc_wait + WRITE,
+                   time + queue_wait + WRITE,
+                   time + lookup_wait + DROP)
+
+    cluster_channel = channel(TC_ENTRIES_RESET)
+    predecessor = settle(True)
+    hold = max(predecessor + RESPONSE + cluster_channel + COMPACK, last_paths(predecessor))
+    engine_time = settle(False)
+    engine_hold = max(engine_time + RESPONSE + channel(1), last_paths(engine_time))
+    back_invalidation = round_wait + SNOOP_ROUND + lookup_wait + LOOKUP + max(slc_wait, queue_wait) + WRITE
+    service = settle(False) + RESPONSE + cluster_channel
+    wait = SLOT_CYCLES * slot_gap - 1
+    others = len(PREDECESSORS)
+    terms = {"W": wait, "A": ADMISSION, "P": others, "H": hold, "Hm": engine_hold, "B": back_invalidation,
+             "S": service}
+    return wait + ADMISSION + others * hold + engine_hold + back_invalidation + service, terms
+
+
+@cocotb.test()
+async def test_latency_worst_case_chain(dut):
+    """Cluster 0's ReadUnique of L becomes eligible just after its slot
+    started. Ahead of it on L are the engine's clean of L, whose snoop of
+    the owner is answered on the contract's edge without data, the
+    back-invalidation of L started by cluster 0's own first read, and a
+    ReadUnique of L from each other cluster. The first of these is the
+    first entry that needs L's data and reads it from DRAM at the 40-cycle
+    limit. Each later one snoops the cluster ahead on the contract's edge
+    and takes its dirty line, CompAck comes in its contract's last cycle,
+    and nothing on the chain may read L again. The other clusters' second
+    entries and all four AXI ports keep time-critical work on their own
+    lines running meanwhile."""
+    env = await start(dut, regions=regions(), seed=59, watchdog=60_000)
+    checker = LatencyChecker(env)
+    clusters = env.clusters
+    chain_line = shared_line(CHAIN_INDEX)
+    fillers = [shared_line(CHAIN_INDEX + FILTER_SETS * index) for index in range(1, 8)]
+    evicting = shared_line(CHAIN_INDEX + FILTER_SETS * 8)
+    busy = {cluster: shared_line(BUSY_INDEX + cluster) for cluster in PREDECESSORS}
+    values = {cluster: tagged_line(0x30 + cluster, 1, chain_line) for cluster in PREDECESSORS}
+    env.watch_lines([chain_line, evicting] + fillers + list(busy.values()))
+
+    phase = await slot_phase(env, shared_line(CHAIN_INDEX + 1))
+
+    # L clean in clusters 3 and 2, with 3 recorded as owner, and first in
+    # its full filter set, so that it is the next victim
+    await cluster_step(env, 3, Req.READ_SHARED, chain_line)
+    await cluster_step(env, 2, Req.READ_SHARED, chain_line)
+    for line in fillers:
+        await cluster_step(env, 1, Req.READ_SHARED, line)
+        clusters[1].silent_evict(line)
+
+    # Each busy line dirty in another cluster, so its read snoops
+    for cluster, line in busy.items():
+        owner = PREDECESSORS[cluster % len(PREDECESSORS)]
+        await cluster_step(env, owner, Req.READ_UNIQUE, line, store=tagged_line(0x3A, cluster, line))
+    await env.quiesce()
+
+    maint = Maintenance(env)
+    await maint.enable_done_irq()
+    frame = await frame_start(env, phase)
+    first = frame + FRAME_CYCLES * ((env.cycle - frame) // FRAME_CYCLES + 3)
+    io_lines = {port: [best_effort_line(256 * port + index) for index in range(IO_LINES // 2)] +
+                [line_of(NONSHARED_BASE) + 256 * port + index for index in range(IO_LINES // 2)]
+                for port in range(4)}
+    io = [IoTraffic(env, port, io_lines[port], 680 + port, workers=SATURATING_WORKERS, write_share=0.5)
+          for port in range(4)]
+    io_tasks = [cocotb.start_soon(traffic.run(first + 2 * FRAME_CYCLES)) for traffic in io]
+
+    env.track_model = False
+    watched = [chain_line] + list(busy.values())
+    slow_chain(env, watched)
+    env.dram.exact_lines.update(watched)
+    reads_before = env.dram.reads_by_line.get(chain_line, 0)
+    exact_before = len(env.dram.exact_latencies)
+    await maint.program(by_address(MaintOp.CLEAN_POC, chain_line, chain_line))
+    await env.regs.write(MAX_LATENCY, 0)
+
+    plan = [(first + EVICTING_REQUEST, MEASURED, Req.READ_SHARED, evicting, None),
+            (first + MEASURED_REQUEST, MEASURED, Req.READ_UNIQUE, chain_line, None)]
+    plan += [(first + PREDECESSOR_REQUEST[cluster], cluster, Req.READ_UNIQUE, chain_line, values[cluster])
+             for cluster in PREDECESSORS]
+    plan += [(first + BUSY_REQUEST[cluster], cluster, Req.READ_SHARED, busy[cluster], None)
+             for cluster in PREDECESSORS]
+    plan += [(first + ENGINE_START, None, None, chain_line, None)]
+    plan.sort(key=lambda item: item[0])
+    txns = {}
+    planned = {}
+    for cycle, cluster, opcode, line, store in plan:
+        await at_cycle(env, cycle)
+        if cluster is None:
+            maint.watch.arm()
+            maint.start_cycle = env.cycle
+            cocotb.start_soon(env.regs.write(MAINT_CMD, CMD_START))
+            continue
+        clusters[cluster].make_room(line)
+        txns[(cluster, line)] = clusters[cluster].request(opcode, line, store=store)
+        planned[(cluster, line)] = cycle
+    for txn in txns.values():
+        await txn.finished.wait()
+    await maint.wait_done(limit=4000)
+    for task in io_tasks:
+        await task
+    normal_timing(env)
+    env.dram.exact_lines.clear()
+
+    # The case must be the one we built
+    for (cluster, line), txn in txns.items():
+        if txn.issue_cycle != planned[(cluster, line)]:
+            env.fail(f"cluster {cluster} request of {line:#x} went out in cycle {txn.issue_cycle}")
+        if txn.err:
+            env.fail(f"cluster {cluster} request of {line:#x} answered {txn.err.name}")
+    measured = txns[(MEASURED, chain_line)]
+    chain = [txns[(cluster, chain_line)] for cluster in PREDECESSORS] + [measured]
+    ends = [txn.end_cycle for txn in chain]
+    if ends != sorted(ends):
+        env.fail(f"the chain on L did not run in slot order: last beats {ends}")
+    engine = snoops_to(env, 3, chain_line, first - FRAME_CYCLES // 2, first + ELIGIBLE)
+    back = [snoop for _, snoop in env.snoops_between(first - FRAME_CYCLES // 2, line=chain_line)
+            if snoop.snoop_id & 1]
+    if not engine or engine[0].cycle < first - SLOT_CYCLES:
+        env.fail(f"the engine's clean of L did not snoop cluster 3 in slot 31: {engine}")
+    if not back:
+        victims = sorted({snoop.line for _, snoop in env.snoops_between(first) if snoop.snoop_id & 1})
+        env.fail(f"the evicting read did not back-invalidate L ({chain_line:#x}), it chose "
+                 f"{[hex(line) for line in victims]}")
+    if min(snoop.cycle for snoop in back) <= engine[0].response_cycle:
+        env.fail("the back-invalidation of L did not wait for the engine's clean")
+    holders = [None] + list(PREDECESSORS)
+    for holder, txn, ahead in zip(holders, chain, [None] + chain):
+        if holder is None:
+            continue
+        rounds = snoops_to(env, holder, chain_line, ahead.compack_cycle, txn.end_cycle)
+        if not rounds or Snp(rounds[0].opcode) != Snp.UNIQUE:
+            env.fail(f"the ReadUnique behind cluster {holder} did not snoop it after its CompAck: {rounds}")
+        if rounds[0].last_beat_cycle is None or rounds[0].last_beat_cycle - rounds[0].cycle != SNOOP_CONTRACT:
+            env.fail(f"the snoop of cluster {holder} did not end on the contract's edge: {rounds[0]}")
+
+    # Exactly one DRAM read of L, at the limit
+    chain_reads = env.dram.reads_by_line.get(chain_line, 0) - reads_before
+    exact = [latency for line, latency in env.dram.exact_latencies[exact_before:] if line == chain_line]
+    env.log.info(f"DRAM reads of L: {chain_reads}, latencies {exact}")
+
+    # Data and states against the model, in chain order
+    model = env.model
+    result = maint.model.line_operation(MaintOp.CLEAN_POC, chain_line)
+    expect_equal(env, "engine clean snoops", round_of(env, chain_line, first - FRAME_CYCLES // 2, first),
+                 result.outcome.snoops)
+    for cluster in PREDECESSORS:
+        outcome = model.cluster_request(cluster, Req.READ_SHARED, busy[cluster])
+        expect_outcome(env, f"cluster {cluster} busy read", txns[(cluster, busy[cluster])], outcome)
+    outcome = model.cluster_request(MEASURED, Req.READ_SHARED, evicting)
+    expect_outcome(env, "evicting read", txns[(MEASURED, evicting)], outcome)
+    expect_equal(env, "filter victim", (outcome.back_invalidation or (None,))[0], chain_line)
+    for holder, txn, ahead in zip(holders, chain, [None] + chain):
+        cluster = PREDECESSORS[chain.index(txn)] if txn is not measured else MEASURED
+        outcome = model.cluster_request(cluster, Req.READ_UNIQUE, chain_line)
+        expect_outcome(env, f"cluster {cluster} ReadUnique of L", txn, outcome)
+        since = max(snoop.response_cycle for snoop in back) if ahead is None else ahead.compack_cycle
+        expect_equal(env, f"cluster {cluster} ReadUnique snoops", round_of(env, chain_line, since, txn.end_cycle),
+                     outcome.snoops)
+        if cluster in values:
+            model.note_store(cluster, chain_line, values[cluster])
+    expect_equal(env, "the measured read gets cluster 3's store", measured.data == values[3], True)
+    env.check_copies_against_model([chain_line, evicting] + list(busy.values()))
+    env.track_model = True
+
+    # Report
+    eligible = first + ELIGIBLE
+    latency = measured.end_cycle - 1 - eligible
+    bound, terms = cluster_read_bound(slot_gap=8)
+    shared_bound = line_bound(MEASURED, env.model.region_for(chain_line)[1], reset_table(), env.model.regions,
+                              write_data=False)
+    monitored = await env.regs.read(MAX_LATENCY)
+    env.log.info(f"frame starts in cycle {first}, cluster {MEASURED} eligible in cycle {eligible}")
+    env.log.info(f"  engine clean of L snoops cluster 3 in cycle {engine[0].cycle}, answered "
+                 f"{engine[0].response_cycle}, done interrupt in cycle {maint.watch.cycle}")
+    env.log.info(f"  back-inval snoops of L in cycles {sorted(snoop.cycle for snoop in back)}, "
+                 f"answered {sorted(snoop.response_cycle for snoop in back)}")
+    for cluster in PREDECESSORS:
+        pin_log(env, f"cluster {cluster}", txns[(cluster, busy[cluster])])
+    for cluster in PREDECESSORS:
+        pin_log(env, f"cluster {cluster}", txns[(cluster, chain_line)])
+    pin_log(env, f"cluster {MEASURED}", measured)
+    env.log.info(f"  gaps between the chain's last response beats: "
+                 f"{[later - earlier for earlier, later in zip(ends, ends[1:])]}, against H = {terms['H']}")
+    env.log.info(f"worst case on a passing chain: measured {monitored} cycles (MAX_LATENCY), {latency} from the "
+                 f"second cycle after the slot start, bound {bound} ({terms}), bound of the testbench's own "
+                 f"derivation {shared_bound}, required at most {REQUIRED_BOUND}")
+    if not latency - 2 <= monitored <= latency:
+        env.fail(f"MAX_LATENCY[{MEASURED}] is {monitored}, the pins allow {latency - 2} to {latency}")
+    if monitored > bound:
+        env.fail(f"cluster {MEASURED} took {monitored} cycles, over its bound of {bound}")
+    if monitored > REQUIRED_BOUND:
+        env.fail(f"cluster {MEASURED} took {monitored} cycles, over the required {REQUIRED_BOUND}")
+    await expect_no_timeouts(env)
+    checker.check(minimum=1)
+
+    await final_image(env, sample=64, rng=random.Random(59))
+
+    # Checked last, so that every other check of the case has run
+    if chain_reads != 1 or exact != [DRAM_LIMIT]:
+        env.fail(f"{chain_reads} DRAM reads of L on the chain (latencies {exact}), expected exactly one at "
+                 f"{DRAM_LIMIT} cycles")
+
