@@ -13,7 +13,8 @@ from lib.registers import CLUSTERS, IO_PORTS, MAX_LATENCY, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, NONSHARED_BASE, NONSHARED_LIMIT, SHARED_BASE, \
     SHARED_LIMIT, best_effort_line, cluster_step, expect_equal, expect_outcome, final_image, shared_line, start
 from lib.traffic import IoTraffic
-from model.encodings import FRAME_CYCLES, MAINT_REQUESTER, SLOT_CYCLES, Req, Snp, line_of, tagged_line
+from model.encodings import FRAME_CYCLES, LINE_BYTES, MAINT_REQUESTER, SLOT_CYCLES, Req, Snp, address_of, line_of, \
+    tagged_line
 from model.maint_model import MaintOp
 from test_latency_worst_case import frame_start, slot_phase
 
@@ -51,8 +52,8 @@ VICTIM_PATH, DROP, ADMISSION, URGENT_RUN, SLC_CONTENDERS = 6, 4, 3, 8, 15
 def regions():
     """L's region fills no SLC way, so the chain's one read of L goes to
     DRAM. The AXI ports run time-critical work on lines of their own, in one
-    region that fills no way (DRAM reads and write-queue writes) and one
-    that stays in the SLC (SLC data port)."""
+    region that fills no way (write-queue writes) and one that stays in the
+    SLC (SLC data port)."""
     return [
         RegionSetting(0, SHARED_BASE, SHARED_LIMIT, CLUSTERS | 1 << MAINT_REQUESTER, shareable=True,
                       time_critical=True, way_mask=0),
@@ -149,21 +150,33 @@ async def test_latency_worst_case_chain(dut):
         await cluster_step(env, owner, Req.READ_UNIQUE, line, store=tagged_line(0x3A, cluster, line))
     await env.quiesce()
 
+    # The AXI ports write lines that go to the write queue and read and
+    # write lines that stay in the SLC. They read nothing from DRAM, because
+    # the testbench DRAM can hold a read to exactly 40 cycles only while no
+    # other read shares the R channel.
+    queued = {port: [best_effort_line(256 * port + index) for index in range(IO_LINES // 2)] for port in range(4)}
+    cached = {port: [line_of(NONSHARED_BASE) + 256 * port + index for index in range(IO_LINES // 2)]
+              for port in range(4)}
+    fills = [cocotb.start_soon(read_all(env, port, lines)) for port, lines in cached.items()]
+    for task in fills:
+        await task
+
     maint = Maintenance(env)
     await maint.enable_done_irq()
     frame = await frame_start(env, phase)
     first = frame + FRAME_CYCLES * ((env.cycle - frame) // FRAME_CYCLES + 3)
-    io_lines = {port: [best_effort_line(256 * port + index) for index in range(IO_LINES // 2)] +
-                [line_of(NONSHARED_BASE) + 256 * port + index for index in range(IO_LINES // 2)]
-                for port in range(4)}
-    io = [IoTraffic(env, port, io_lines[port], 680 + port, workers=SATURATING_WORKERS, write_share=0.5)
+    io = [IoTraffic(env, port, queued[port], 680 + port, workers=SATURATING_WORKERS // 2, write_share=1.0)
           for port in range(4)]
+    io += [IoTraffic(env, port, cached[port], 690 + port, workers=SATURATING_WORKERS // 2, write_share=0.5)
+           for port in range(4)]
     io_tasks = [cocotb.start_soon(traffic.run(first + 2 * FRAME_CYCLES)) for traffic in io]
 
     env.track_model = False
     watched = [chain_line] + list(busy.values())
     slow_chain(env, watched)
-    env.dram.exact_lines.update(watched)
+    # The evicting read is held to the limit too, so that no read of the
+    # case holds the R channel when another one is due
+    env.dram.exact_lines.update(watched + [evicting])
     reads_before = env.dram.reads_by_line.get(chain_line, 0)
     exact_before = len(env.dram.exact_latencies)
     await maint.program(by_address(MaintOp.CLEAN_POC, chain_line, chain_line))
@@ -296,3 +309,9 @@ async def test_latency_worst_case_chain(dut):
         env.fail(f"{chain_reads} DRAM reads of L on the chain (latencies {exact}), expected exactly one at "
                  f"{DRAM_LIMIT} cycles")
 
+
+async def read_all(env, port, lines):
+    for line in lines:
+        result = await env.ports[port].read(address_of(line), LINE_BYTES, snoop=False)
+        if result.resp != 0:
+            env.fail(f"AXI port {port} fill of {line:#x} answered {int(result.resp)}")
