@@ -615,3 +615,78 @@ per-line age order at an urgent-first port.
      - The bound is derived again: 846 cycles for a cluster under the
        reset table, against 384.
      - ``test_latency_worst_case`` (measured beside the bound)
+
+Review of the latency redesign
+------------------------------
+
+The bound of the built design was far over the 384-cycle target, so the
+architecture was changed: lookups run ahead on a chain, the line passes
+from entry to entry, the hand-over no longer waits for SLC writes, the
+shared resources serve time-critical work first and then the oldest. A
+reviewer who had no part in the change
+worked cases through it. The tests named here build each case at the pins
+and check every requester's data, the final image and the coherence
+order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 37 9 29 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - L is in no SLC way. Behind a ReadShared of L wait cluster 2's
+       ReadUnique, cluster 1's WriteBackFull of L and an engine clean of L,
+       all looked up ahead, and the write-back allocated way w tagged L
+       dirty. The ReadUnique's SnpUnique crosses the buffered write-back
+       and supersedes it, so w keeps stale bytes tagged as L, or the
+       clean's dirty data goes into a way no longer tagged L.
+     - high
+     - An admitted write-back is never superseded. The crossing snoop
+       gets a dirty copy and the write-back still writes. No allocation
+       depends on a snoop answer, so the tag state written at lookup is
+       final.
+     - ``test_dr17_admitted_writeback``
+   * - DR-18
+     - Cluster 1's ReadUnique passes v0 to cluster 2's ReadShared, which
+       looked up with cluster 1 as owner. Cluster 1 stores v1, and its
+       answer to the SnpShared carries v1 without dirtiness (or the port
+       returns a buffered write-back as clean data). The reader keeps v0.
+     - high
+     - Data from the successor's own round replaces the passed line. The
+       passed line is used only when the round returns none.
+     - ``test_dr18_round_data_wins``
+   * - DR-19
+     - An entry behind a back-invalidation looks up at once and allocates
+       its line again. With six lines of one filter set each held and
+       waited on, the sixteenth entry, a cluster read of the set, finds no
+       victim.
+     - high
+     - Lookups run ahead only up to a back-invalidation, and every chain
+       entry that does not hold its line counts as waiting. The bound
+       gains one lookup.
+     - ``test_dr19_full_filter_set``
+   * - DR-20
+     - A best-effort fill evicts dirty time-critical line L, and cluster
+       0's ReadShared of L waits for a victim read that is served after
+       every time-critical and older best-effort SLC access.
+     - medium
+     - Every SLC victim read is time-critical and oldest first, and the
+       interference term counts one back-invalidation per older
+       transaction.
+     - ``test_dr20_victim_read_urgent``
+   * - DR-21
+     - The zero-wait sum missed the SLC write and response of a cluster
+       CMO and the second lookup of DR-19. A DRAM read error made every
+       successor look up again and read DRAM. Clean to physical storage
+       waited behind the whole write queue on one write ID.
+     - high
+     - The figures are corrected. A failed DRAM read passes the line on
+       as poisoned, and successors that need its data answer with the
+       error. Clean to physical storage gets its own bound term and write
+       ID.
+     - ``test_dr21_cmo_chain_latency``, ``test_dr21_poisoned_chain``
+       (known issue: each read behind the error reads DRAM again)
