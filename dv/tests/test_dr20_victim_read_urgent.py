@@ -17,7 +17,7 @@ READER, WRITER = 0, 1
 BUSY_CLUSTERS = (2, 3)
 BUSY_PORTS = (1, 2, 3)
 FILL_PORT = 0
-OFFSETS = range(-4, 22, 2)
+OFFSETS = range(-4, 24)
 FIRST_SET = 64
 
 
@@ -64,6 +64,7 @@ async def test_dr20_victim_read_urgent(dut):
             await ports[port].read(address_of(line), LINE_BYTES, snoop=False)
 
     evicted_first = 0
+    from_victim = 0
     worst = 0
     await env.regs.write(MAX_LATENCY, 0)
     for number, offset in enumerate(OFFSETS):
@@ -110,6 +111,8 @@ async def test_dr20_victim_read_urgent(dut):
         dram_read = env.dram.reads_by_line.get(line, 0) > reads_before
         if evicted:
             evicted_first += 1
+        if evicted and not dram_read:
+            from_victim += 1
         worst = max(worst, txn.pin_latency or 0)
         env.log.info(f"offset {offset:3}: reader request {txn.issue_cycle}, last beat {txn.end_cycle}, latency "
                      f"{txn.pin_latency}, L {'evicted' if evicted else 'kept in the SLC'}, "
@@ -120,9 +123,9 @@ async def test_dr20_victim_read_urgent(dut):
 
     monitored = await env.regs.read(MAX_LATENCY)
     env.log.info(f"reader: worst pin latency {worst}, MAX_LATENCY {monitored}, bound {bound}, "
-                 f"L evicted in {evicted_first} of {len(OFFSETS)} trials")
-    if evicted_first == 0:
-        env.fail("no best-effort fill evicted L")
+                 f"L evicted in {evicted_first} of {len(OFFSETS)} trials, read without DRAM in {from_victim} of them")
+    if from_victim == 0:
+        env.fail("no trial had the reader wait for L on its way out of the SLC")
     if monitored > bound:
         env.fail(f"MAX_LATENCY[{READER}] is {monitored}, over the bound of {bound}")
     await expect_no_timeouts(env)
