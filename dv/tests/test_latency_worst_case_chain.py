@@ -36,6 +36,7 @@ MEASURED_REQUEST = -4
 PREDECESSOR_REQUEST = {1: 10, 2: 26, 3: 42}
 BUSY_REQUEST = {1: -52, 2: -36, 3: -20}
 ELIGIBLE = 2
+OWN_SLOT = 8
 
 IO_LINES = 48
 SATURATING_WORKERS = 16
@@ -218,6 +219,10 @@ async def test_latency_worst_case_chain(dut):
             env.fail(f"cluster {cluster} request of {line:#x} answered {txn.err.name}")
     measured = txns[(MEASURED, chain_line)]
     chain = [txns[(cluster, chain_line)] for cluster in PREDECESSORS] + [measured]
+    credits = [cycle for cycle in clusters[MEASURED].request_credit_cycles if cycle > measured.issue_cycle]
+    if len(credits) < 2 or not first + OWN_SLOT * SLOT_CYCLES <= credits[1] < first + (OWN_SLOT + 1) * SLOT_CYCLES:
+        env.fail(f"the measured read was not admitted in slot {OWN_SLOT}: request credits in cycles {credits[:2]}, "
+                 f"frame start {first}")
     ends = [txn.end_cycle for txn in chain]
     if ends != sorted(ends):
         env.fail(f"the chain on L did not run in slot order: last beats {ends}")
