@@ -704,7 +704,9 @@ class ClusterAgent:
         ready = [item for item in items if item.earliest <= cycle]
         if not ready:
             return None
-        return min(ready, key=lambda item: item.deadline)
+        # An item already past its deadline is late on purpose, so it must
+        # not push an answer that is still in time past its own deadline
+        return min(ready, key=lambda item: (item.deadline < cycle, item.deadline))
 
     def answer_deferred(self, item, cycle):
         """A stalled cluster takes the snoop only now, so its state and data

@@ -101,6 +101,9 @@ class Env:
         self.model = HomeModel(filter_entries=filter_entries, slc_kib=slc_kib)
         self.scoreboard = Scoreboard(initial_line)
         self.unchecked = set()
+        # Lines whose back-invalidation timed out, which the specification
+        # gives up as lost, so their copies are no longer checked either
+        self.lost = set()
         self.track_model = True
         self.check_states = True
         self.watch = {}
@@ -267,7 +270,7 @@ class Env:
         states = [agent.cache.state(line) for agent in self.clusters]
         datas = [agent.cache.data(line) for agent in self.clusters]
         current = None if line in self.unchecked else self.scoreboard.current(line)
-        if self.check_states:
+        if self.check_states and line not in self.lost:
             message = check_line_states(line, states, datas, current)
             if message:
                 self.fail(message)
