@@ -54,6 +54,15 @@ def regions():
     ]
 
 
+def keeper_plan(agent, snoop):
+    """Answers on the contract's edge, except where the answer crosses a
+    write-back. Such an answer is in time on the edge only while the
+    cluster sends no snoop data of its own, so it goes early instead."""
+    if snoop.line in agent.writes_pending:
+        return SnoopPlan(delay=agent.rng.randint(1, 10))
+    return edge_plan(agent, snoop)
+
+
 def spec_bounds():
     """L(r) = W(r) + A + P(r) * H + Hm + B + S for the region table above
     under the reset schedule, the reset TC_ENTRIES and the reset contracts,
@@ -231,13 +240,19 @@ async def test_contract_breaker(dut):
         expect_equal(env, f"{line:#x} shared by a dirty keeper and the breaker",
                      (env.clusters[keeper].state(line), agent.state(line)), (State.SD, State.SC))
     breaker_lines = set(held + mixed + same_set[:SET_HELD])
+
+    # A back-invalidation toward a quarantined pair times out without the
+    # breaker seeing it, so its lines in the crowded set count as lost from
+    # the start
+    env.unchecked.update(same_set[:SET_HELD])
+    env.lost.update(same_set[:SET_HELD])
     lines = own + held + mixed + same_set
 
     errors = []
     env.response_listeners.append(lambda cluster, txn: errors.append((env.cycle, cluster, txn))
                                   if txn.err != Err.OKAY else None)
     for index in KEEPERS:
-        env.clusters[index].snoop_hooks = [edge_plan]
+        env.clusters[index].snoop_hooks = [keeper_plan]
         env.clusters[index].compack_delay = (4, 7)
     env.dram.slowest = True
     checker.start()
@@ -291,6 +306,15 @@ async def test_contract_breaker(dut):
     await env.regs.write(IRQ_STATUS, IRQ_SNOOP_TIMEOUT)
     first_phase = await check_monitors(env, checker, bounds, others, "phase 1")
 
+    # The filter no longer knows the breaker's copies of lost lines, so a
+    # CleanUnique of one would be answered with data. The breaker gives them
+    # up before it sends requests again.
+    for line in sorted(env.lost):
+        if agent.state(line) in (State.UD, State.SD):
+            await agent.write_back(line)
+        elif agent.state(line) != State.I:
+            agent.silent_evict(line)
+
     # Phase 2: snoops in time, CompAcks late or withheld until the end
     errors.clear()
     end = env.cycle + PHASE_CYCLES
@@ -309,8 +333,12 @@ async def test_contract_breaker(dut):
                  f"requests {[item.requests for item in traffic]}, AXI bursts {[t.done for t in io]}")
     if errors:
         cycle, cluster, txn = errors[0]
+        rounds = [(index, snoop.snoop_id, Snp(snoop.opcode).name, snoop.state_before.name, snoop.cycle,
+                   snoop.response_cycle, snoop.last_beat_cycle)
+                  for index, snoop in env.snoops_between(txn.issue_cycle, cycle, txn.line)]
         env.fail(f"phase 2: cluster {cluster} {txn.opcode.name} of {txn.line:#x} answered {txn.err.name} in cycle "
-                 f"{cycle}, although every snoop was answered in time")
+                 f"{cycle}, although every snoop was answered in time. Snoops of the line (cluster, id, opcode, "
+                 f"state, cycle, response, last beat): {rounds}")
     if len(breaker.late_compacks) < 20 or not breaker.withheld:
         env.fail("too few late CompAcks in the second phase")
     status = await env.regs.read(IRQ_STATUS)
