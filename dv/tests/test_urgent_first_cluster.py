@@ -66,8 +66,8 @@ async def cluster_round(env, best_effort, urgent_line, skew, round_index):
     allowed = 0 if skew == 0 else 1
     if served.index(urgent_line) > allowed:
         env.deviation(f"cluster round {round_index}: the urgent line was sent after "
-                 f"{served.index(urgent_line)} best-effort lines that were ready with it or earlier, at most "
-                 f"{allowed} may go first")
+                      f"{served.index(urgent_line)} best-effort lines that were ready with it or earlier, at most "
+                      f"{allowed} may go first")
     for line in order:
         reader.silent_evict(line)
 

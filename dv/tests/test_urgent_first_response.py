@@ -155,8 +155,8 @@ async def round_of_reads(env, watch, lines, urgent_line, skew, round_index):
     allowed = 0 if skew == 0 else 1
     passed = [ident for ident in order[:order.index(URGENT_ID)] if ident in idents[1:-1]]
     if len(passed) > allowed:
-        env.deviation(f"round {round_index}: the urgent read's data left after {len(passed)} best-effort lines that "
-                 f"were ready with it or earlier (R order {order}), at most {allowed} may go first")
+        env.deviation(f"round {round_index}: the urgent read's data left after {len(passed)} best-effort lines "
+                      f"that were ready with it or earlier (R order {order}), at most {allowed} may go first")
 
     # Best-effort work still gets its turn
     for line, ident in zip(lines[1:], idents[1:-1]):
