@@ -17,8 +17,8 @@ from test_latency_worst_case import FILTER_SETS, at_cycle, frame_start, slot_pha
 PORT = 3
 REQUESTER = FIRST_IO_REQUESTER + PORT
 TURN = TERMS.urgent_run
-# Two lookup cycles a grant
-LOOKUP_GRANT = 2
+# One lookup cycle a grant
+LOOKUP_GRANT = 1
 
 # The snoop contract is raised so that back-invalidations started in
 # eleven different slots can all be answered together

@@ -11,7 +11,6 @@ module slh_filter
   import slh_core_pkg::*;
 #(
     parameter int unsigned FilterEntries = 4096,
-    parameter int unsigned BufferDepth = 4,
     localparam int unsigned Sets = filter_sets(FilterEntries),
     localparam int unsigned SetWidth = $clog2(Sets)
 ) (
@@ -19,7 +18,6 @@ module slh_filter
     input logic rst_ni,
 
     output logic init_done_o,
-    output logic ready_o,
 
     // Stage 0
     input logic                read_i,
@@ -86,19 +84,13 @@ module slh_filter
     end
   end
 
-  // Only the SLC tags are walked
-  logic unused_buffer_empty;
-
   slh_lookup_store #(
-      .Sets       (Sets),
-      .Width      (RowWidth),
-      .BufferDepth(BufferDepth)
+      .Sets (Sets),
+      .Width(RowWidth)
   ) u_store (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .init_done_o (init_done_o),
-      .ready_o     (ready_o),
-      .empty_o     (unused_buffer_empty),
       .read_i      (read_i),
       .read_set_i  (read_set_i),
       .data_o      (read_row_bits),

@@ -2,9 +2,10 @@
 //
 // Every lookup reads its filter set and SLC tag set in stage 0, registers the
 // RAM outputs in stage 1, and in stage 2 runs the class table, picks victims
-// and writes both sets back. The response leaves one cycle later, in order, so
-// latency is fixed. A write that has not reached the RAM yet is forwarded to
-// any later lookup of the same set.
+// and writes both sets back. Both arrays read on one RAM port and write on the
+// other, so a lookup can enter every cycle. The response leaves one cycle
+// later, in order, so latency is fixed. A write that has not reached the RAM
+// yet is forwarded to any later lookup of the same set.
 `include "slh_assert.svh"
 
 module slh_lookup
@@ -18,8 +19,7 @@ module slh_lookup
     input logic clk_i,
     input logic rst_ni,
 
-    // Requests from the tracker. Ready is low during the init walk, and for a
-    // cycle now and then when the RAM write buffers are full.
+    // Requests from the tracker. Ready is low only during the init walk.
     input  logic        req_valid_i,
     input  lookup_req_t req_i,
     output logic        req_ready_o,
@@ -44,8 +44,8 @@ module slh_lookup
 
     input slc_way_mask_t locked_ways_i,
 
-    // SLC tag walk. A set is read in a cycle that accepts no request and
-    // finds the tag write buffer empty, and comes back two cycles later.
+    // SLC tag walk. A set is read in a cycle that accepts no request, and
+    // comes back two cycles later.
     input  logic                                        walk_req_i,
     input  logic         [$clog2(slc_sets(SlcKib))-1:0] walk_set_i,
     output logic                                        walk_ready_o,
@@ -57,7 +57,6 @@ module slh_lookup
 
   localparam int unsigned FilterSetWidth = $clog2(filter_sets(FilterEntries));
   localparam int unsigned SlcSetWidth = $clog2(slc_sets(SlcKib));
-  localparam int unsigned BufferDepth = 4;
 
   // A response's victims and pin reach the tracker's own compares two cycles
   // after rsp_valid_o at the latest, so we cover that gap ourselves.
@@ -89,22 +88,18 @@ module slh_lookup
 
   logic                          accept;
   logic                          filter_init_done;
-  logic                          filter_ready;
   logic                          slc_init_done;
-  logic                          slc_ready;
-
 
   assign init_done_o = filter_init_done && slc_init_done;
-  assign req_ready_o = init_done_o && filter_ready && slc_ready;
+  assign req_ready_o = init_done_o;
   assign accept      = req_valid_i && req_ready_o;
 
   // Tag walk
-  logic slc_buffer_empty;
   logic walk_accept;
   logic walk_stage1_q;
   logic walk_stage2_q;
 
-  assign walk_ready_o = init_done_o && !accept && slc_buffer_empty;
+  assign walk_ready_o = init_done_o && !accept;
   assign walk_accept  = walk_req_i && walk_ready_o;
   assign walk_valid_o = walk_stage2_q;
 
@@ -169,13 +164,11 @@ module slh_lookup
 
   if (Build == BuildHn) begin : gen_filter
     slh_filter #(
-        .FilterEntries(FilterEntries),
-        .BufferDepth  (BufferDepth)
+        .FilterEntries(FilterEntries)
     ) u_filter (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .init_done_o   (filter_init_done),
-        .ready_o       (filter_ready),
         .read_i        (accept),
         .read_set_i    (req_i.line[FilterSetWidth-1:0]),
         .set_o         (filter_set),
@@ -192,7 +185,6 @@ module slh_lookup
 
     assign unused_waiting      = ^{waiting_i, entry_line_i, filter_leave, filter_write};
     assign filter_init_done    = 1'b1;
-    assign filter_ready        = 1'b1;
     assign filter_set          = '0;
     assign filter_victim_found = 1'b1;
     assign filter_victim_way   = '0;
@@ -208,15 +200,12 @@ module slh_lookup
   slc_way_t                                    victim_slc_way;
 
   slh_slc_tags #(
-      .SlcKib     (SlcKib),
-      .BufferDepth(BufferDepth),
-      .Pins       (2 * NumEntries)
+      .SlcKib(SlcKib),
+      .Pins  (2 * NumEntries)
   ) u_slc_tags (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_done_o    (slc_init_done),
-      .ready_o        (slc_ready),
-      .buffer_empty_o (slc_buffer_empty),
       .read_i         (accept || walk_accept),
       .read_set_i     (accept ? req_i.line[SlcSetWidth-1:0] : walk_set_i),
       .set_o          (slc_set),

@@ -11,18 +11,15 @@ module slh_slc_tags
   import slh_pkg::*;
   import slh_core_pkg::*;
 #(
-    parameter  int unsigned SlcKib      = 128,
-    parameter  int unsigned BufferDepth = 4,
-    parameter  int unsigned Pins        = NumEntries,
-    localparam int unsigned Sets        = slc_sets(SlcKib),
-    localparam int unsigned SetWidth    = $clog2(Sets)
+    parameter  int unsigned SlcKib   = 128,
+    parameter  int unsigned Pins     = NumEntries,
+    localparam int unsigned Sets     = slc_sets(SlcKib),
+    localparam int unsigned SetWidth = $clog2(Sets)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     output logic init_done_o,
-    output logic ready_o,
-    output logic buffer_empty_o,
 
     // Stage 0
     input logic                read_i,
@@ -98,15 +95,12 @@ module slh_slc_tags
   end
 
   slh_lookup_store #(
-      .Sets       (Sets),
-      .Width      (RowWidth),
-      .BufferDepth(BufferDepth)
+      .Sets (Sets),
+      .Width(RowWidth)
   ) u_store (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .init_done_o (init_done_o),
-      .ready_o     (ready_o),
-      .empty_o     (buffer_empty_o),
       .read_i      (read_i),
       .read_set_i  (read_set_i),
       .data_o      (read_row_bits),

@@ -64,9 +64,9 @@ package slh_tracker_pkg;
   localparam int unsigned BufferReadCycles = 1;
   localparam int unsigned SnoopWriteCycles = 5;
 
-  // Costs of one grant ahead. A lookup takes two cycles because the set
-  // write-back buffer drains only in cycles without a read.
-  localparam int unsigned LookupGrantCycles = 2;
+  // Costs of one grant ahead. The lookup arrays write back on a port of their
+  // own, so the pipeline takes a lookup every cycle.
+  localparam int unsigned LookupGrantCycles = 1;
   localparam int unsigned DramGrantCycles = 2;
 
   // The write queue never refuses a line, so a tracker write waits for its

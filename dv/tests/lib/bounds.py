@@ -182,7 +182,7 @@ def class_waits(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
     if urgent:
         grants = urgent_grants(counts.entries, terms)
         transactions = urgent_grants(counts.transactions, terms)
-        return Waits(transactions, 2 * grants + 1, urgent_grants(counts.rounds, terms), slc,
+        return Waits(transactions, grants + 1, urgent_grants(counts.rounds, terms), slc,
                      2 * (transactions + 1), grants + terms.victim_path, victim)
     others = NUM_ENTRIES - 1
     best_effort = (terms.urgent_run + 1) * (others + 1) - 1
@@ -190,7 +190,7 @@ def class_waits(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
     def grants(count):
         return best_effort if count else others
     entries = grants(counts.entries)
-    return Waits(grants(counts.transactions), 2 * entries + 1, grants(counts.rounds), best_effort,
+    return Waits(grants(counts.transactions), entries + 1, grants(counts.rounds), best_effort,
                  2 * (grants(counts.transactions) + 1), entries + terms.victim_path, victim)
 
 

@@ -44,6 +44,10 @@ class Bench:
         self.stalls = 0
         self.views = {}
         self.seen = {}
+        self.walks = deque()
+        self.walks_checked = 0
+        self.same_set_gaps = {}
+        self.history = deque(maxlen=3)
 
     async def reset(self):
         dut = self.dut
@@ -105,32 +109,73 @@ class Bench:
         waiting = {w for w in self.waiting if w is not None}
         return pins, waiting, self.locked
 
-    async def step(self, request=None):
-        """Offer a request (or nothing) until it is accepted. Returns the cycles spent."""
+    async def step(self, request=None, walk_set=None):
+        """Offer a request (or nothing, or a tag walk read) until it is accepted.
+        Returns the cycles spent."""
         dut = self.dut
         dut.req_valid.value = int(request is not None)
         if request is not None:
             self.drive_request(request)
+        dut.walk_req.value = int(walk_set is not None)
+        if walk_set is not None:
+            dut.walk_set.value = walk_set
         spent = 0
         while True:
             await ReadOnly()
             accepted = request is not None and int(dut.req_ready.value)
+            walked = walk_set is not None and int(dut.walk_ready.value)
             self.observe()
             if accepted:
+                self.note_same_set(request)
                 self.accepted.append((self.cycle, request))
+            if walked:
+                self.walks.append((self.cycle, walk_set))
             await RisingEdge(dut.clk)
             self.cycle += 1
             spent += 1
             if request is None or accepted:
                 break
         dut.req_valid.value = 0
+        dut.walk_req.value = 0
         if request is not None and spent > 1:
             self.stalls += 1
         return spent
 
+    def note_same_set(self, request):
+        """Count lookups of one set that enter 1, 2 or 3 cycles apart."""
+        for cycle, earlier in self.history:
+            gap = self.cycle - cycle
+            if gap <= 3 and earlier.line % self.filter_sets == request.line % self.filter_sets:
+                self.same_set_gaps[gap] = self.same_set_gaps.get(gap, 0) + 1
+        self.history.append((self.cycle, request))
+
+    def check_walk(self):
+        """A tag walk read in stage 2 shows the model's SLC set after every lookup ahead."""
+        dut = self.dut
+        if not int(dut.walk_valid.value):
+            assert not (self.walks and self.walks[0][0] + 2 == self.cycle), \
+                f"cycle {self.cycle}: walk data missing"
+            return
+        assert self.walks and self.walks[0][0] + 2 == self.cycle, \
+            f"cycle {self.cycle}: walk data with no walk read in flight"
+        _, sset = self.walks.popleft()
+        bits = int(dut.walk_tags.value)
+        tag_bits = LINE_BITS + 2
+        seen_next = bits & (WAYS - 1)
+        assert seen_next == self.model.slc_next[sset], f"walk of set {sset}: replacement pointer"
+        for way, tag in enumerate(self.model.slc[sset]):
+            word = bits >> (WAY_BITS + tag_bits * way)
+            valid = bool(word >> (LINE_BITS + 1) & 1)
+            seen = (valid, bool(word >> LINE_BITS & 1), word & ((1 << LINE_BITS) - 1)) \
+                if valid else (False,)
+            want = (True, tag.dirty, tag.line) if tag.valid else (False,)
+            assert seen == want, f"walk of set {sset}, way {way}: expected {want}, seen {seen}"
+        self.walks_checked += 1
+
     def observe(self):
         """Run the model for the lookup now in stage 2 and check the response now out."""
         dut = self.dut
+        self.check_walk()
         # Tracker pins count from the lookup's stage 1, the rest from stage 2
         self.views[self.cycle] = self.tracker_view()
         self.views.pop(self.cycle - 2, None)
@@ -198,7 +243,7 @@ class Bench:
         self.seen[key] = self.seen.get(key, 0) + 1
 
     async def drain(self):
-        while self.accepted or self.expected:
+        while self.accepted or self.expected or self.walks:
             await self.step()
 
 
@@ -311,7 +356,7 @@ async def random_back_to_back(dut):
     """Random lookups, mostly one a cycle, on a few crowded sets."""
     bench = await random_run(dut, count=6000, load=0.9)
     assert bench.retries > 0, "no retry was exercised"
-    assert bench.stalls > 0, "the write buffers never filled"
+    assert bench.stalls == 0, "a lookup was held back after the init walk"
 
 
 @cocotb.test()
@@ -369,3 +414,45 @@ async def victim_way_kept_from_fill(dut):
     assert bench.checked == checked + 2
     assert slc_set[slc_way].valid and slc_set[slc_way].line == victim, "the victim's SLC way was filled"
     assert all(tag.line not in (newcomer, io_line) for tag in slc_set if tag.valid)
+
+
+@cocotb.test()
+async def same_set_every_cycle(dut):
+    """Lookups of one set in every cycle, so each one reads the set while the
+    lookups one, two and three cycles ahead still have writes on the way."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bench = Bench(dut)
+    bench.locked = 0x03
+    await bench.reset()
+    lines = pool_lines(bench.filter_sets, [11], 12)
+    for _ in range(3000):
+        shuffle_tracker(bench, rng, lines)
+        await bench.step(random_request(rng, lines, bench.hn))
+    await bench.drain()
+    dut._log.info(f"checked {bench.checked} responses, {bench.retries} retries, "
+                  f"same-set gaps {bench.same_set_gaps}")
+    assert bench.checked == 3000
+    assert bench.stalls == 0, "a lookup was held back after the init walk"
+    for gap in (1, 2, 3):
+        assert bench.same_set_gaps.get(gap, 0) >= 2900, f"too few same-set lookups {gap} apart"
+
+
+@cocotb.test()
+async def walk_between_lookups(dut):
+    """Tag walk reads of the set that the lookups keep writing, in every cycle
+    without a lookup, each checked against the model's set."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    bench = Bench(dut)
+    await bench.reset()
+    lines = pool_lines(bench.filter_sets, [13, 14], 12)
+    walked = [line % bench.model.slc_sets for line in lines[:1] + lines[12:13]]
+    for _ in range(3000):
+        shuffle_tracker(bench, rng, lines)
+        if rng.random() < 0.6:
+            await bench.step(random_request(rng, lines, bench.hn))
+        else:
+            await bench.step(walk_set=rng.choice(walked))
+    await bench.drain()
+    dut._log.info(f"checked {bench.checked} responses and {bench.walks_checked} walk reads")
+    assert bench.stalls == 0
+    assert bench.walks_checked > 900
