@@ -158,10 +158,27 @@ A released entry reads the filter set and the SLC tag set of its line. The
 SRAM outputs are registered first, because the macros are slow at the slow
 corner. In the next stage a class table decides the snoop round, the state
 to grant where that is known already, the new filter entry and the SLC work,
-and the pipeline writes the new filter and tag state right away. A lookup
-of the same set that follows closely gets the pending write forwarded. So
-both arrays always hold the final state of the last transaction on a line,
-and the filter is always a superset of the real copies.
+and the pipeline writes the new filter and tag state right away. So both
+arrays always hold the final state of the last transaction on a line, and
+the filter is always a superset of the real copies.
+
+Both arrays are two-port SRAMs (``slh_ram_2p``). One port reads the set of
+the lookup entering the pipeline and the other writes back the set of the
+lookup that left it a cycle earlier, so the write-back never takes a read
+cycle and a new lookup can enter in every cycle. A set written back reaches
+the RAM two cycles after the read of the lookup right behind it, so up to
+three lookups ahead can still have a write of the same set on the way. We
+keep the images of those three in registers and give the newest one to the
+lookup in its second stage instead of the RAM data. The kit's macros do
+not resolve a read and a write of one row in the same cycle, so a read of
+the row being written is left out, and its image comes from those
+registers too.
+
+For example, lookups A, B, C and D of one set enter in cycles 0 to 3. B
+takes A's image straight from the stage that computes it. C takes A's image
+from the write register and B's from the stage, and the newer one wins. D's
+read in cycle 3 is left out when A writes its set, because that write is in
+the RAM in the very same cycle, and D takes C's image.
 
 When a cluster read needs a filter entry and the set is full, the lookup
 also picks a victim line and hands its presence bits to the entry, which
@@ -215,11 +232,10 @@ Maintenance engine
 The maintenance engine is requester 8 and behaves like a port that makes
 up its own requests. A command from the registers feeds a line source,
 which either counts through an address range or walks the SLC tags. The
-walk asks the lookup pipeline for one tag set at a time and gets it in
-cycles where no tracker lookup is accepted and the tag write buffer is
-empty, so it never delays a transaction and never starves the buffer's
-drain. The set comes back two cycles later through the same forwarding as
-a lookup, so it is the newest image of the set. We register it, compare the
+walk asks the lookup pipeline for one tag set at a time and gets it in any
+cycle where no tracker lookup is accepted, so it never delays a
+transaction. The set comes back two cycles later through the same
+forwarding as a lookup, so it is the newest image of the set. We register it, compare the
 eight tags with the region range or the way mask, and hand the matches on
 one per cycle.
 
@@ -293,8 +309,10 @@ Units and files
      - ``slh_assert.svh``
      - Assertion macros used by every module
    * - ``rtl/common``
-     - ``slh_rst_sync``, ``slh_ram_sp``, ``slh_fifo``, ``slh_rr_arb``
-     - Reset synchronizer, RAM wrapper and small primitives
+     - ``slh_rst_sync``, ``slh_ram_sp``, ``slh_ram_2p``, ``slh_fifo``,
+       ``slh_rr_arb``
+     - Reset synchronizer, single-port and two-port RAM wrappers and small
+       primitives
    * - ``rtl/port``
      - ``slh_cluster_port``, ``slh_cluster_wb``, ``slh_io_pkg``,
        ``slh_io_port``, ``slh_io_split``, ``slh_io_wdata``, ``slh_io_offer``,

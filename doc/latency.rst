@@ -59,14 +59,14 @@ Terms
      - Service, from release to the cycle the last response beat leaves
        the home. The snoop round, the DRAM read and the SLC read run side by
        side, so only the longest counts.
-     - ``t + 2 + Wch`` (see `Hold paths`_). 112 for an urgent cluster read,
-       123 with write data.
+     - ``t + 2 + Wch`` (see `Hold paths`_). 99 for an urgent cluster read,
+       110 with write data.
    * - ``H``
      - Time one cluster or IO predecessor holds the line, from its release
        to the release of the next transaction on the line. It ends when the
        last response beat has left, CompAck is in, and every SLC write,
        write-queue write and SLC way drop owed for the line is done.
-     - Longest of the four hold paths. 140 for an urgent cluster entry.
+     - Longest of the four hold paths. 122 for an urgent cluster entry.
    * - ``P(r)``
      - Number of other clusters and AXI ports that can reach the line,
        counted from the host mask of its region.
@@ -77,7 +77,7 @@ Terms
        written into the SLC or the write queue. A clean to physical storage
        writes its dirty line into the SLC and into the write queue with two
        grants of its own, so the copy needs no second read of the SLC line.
-     - Longest of ``S`` and the last three hold paths. 129 for an urgent
+     - Longest of ``S`` and the last three hold paths. 109 for an urgent
        entry, or 0 if the engine cannot reach the region.
    * - ``B``
      - One back-invalidation ahead, from its release to the release of the
@@ -85,7 +85,7 @@ Terms
        lookup of the victim line, then the dirty data goes into the SLC or
        the write queue. It is urgent in every entry. Without dirty data it
        ends with the round, so the figure is then only an upper bound.
-     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5``. 108, or 0 in a
+     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5``. 95, or 0 in a
        private region.
 
 The components without any wait are the following.
@@ -156,9 +156,9 @@ A fill that gets no data gives its way back with a second lookup, which is
 the last path.
 
 For example, an urgent cluster write-back in the example of the next
-section has ``t`` = 27 + 3 + max(22 + 32, 22 + 46, 17 + 4) + 10 + 1 = 109
-and ``S`` = 109 + 2 + 12 = 123. Its hold paths are 135, 131, 133 and 140,
-so ``H`` = 140 and the drop of an unused way sets it.
+section has ``t`` = 14 + 3 + max(22 + 32, 22 + 46, 17 + 4) + 10 + 1 = 96
+and ``S`` = 96 + 2 + 12 = 110. Its hold paths are 122, 118, 120 and 114,
+so ``H`` = 122 and the response with its CompAck sets it.
 
 Arbitration after admission
 ---------------------------
@@ -287,9 +287,9 @@ hn build, and for every arbiter but the SLC data port in the pool build.
      - ``g``
      - 10
    * - Lookup ``Wlkp``
-     - ``2 * (n + b(n)) + 1``
-     - ``2 * g + 1``
-     - 27
+     - ``n + b(n) + 1``
+     - ``g + 1``
+     - 14
    * - Snoop round issue ``Wrnd``
      - ``nR + b(nR)``
      - ``g``
@@ -318,10 +318,10 @@ hn build, and for every arbiter but the SLC data port in the pool build.
 A tracker write also waits while a victim of its own line is still on its
 way from the SLC, which takes at most the 6 cycles of the two read stages
 and the four victim buffer slots, because the queue takes every victim in
-its first cycle. A lookup costs two cycles, because the filter and tag
-arrays are single-port SRAMs. Every lookup writes its set back through a
-four-deep buffer that drains only in cycles without a read, so back-to-back
-lookups enter one every second cycle. A DRAM read address costs two cycles a
+its first cycle. A lookup grant costs one cycle. The filter and tag arrays
+are two-port SRAMs, and every lookup writes its set back on the port that
+the reads do not use, so the pipeline takes a lookup in every cycle after
+the init walk and nothing else ever holds it. A DRAM read address costs two cycles a
 grant, and one more grant covers a best-effort address already offered,
 which AXI does not allow to be taken back. ``E`` is the number of entries a
 requester can hold: 5 for a cluster, 4 for an AXI port of the hn build, 8
@@ -343,11 +343,13 @@ A best-effort requester gets its bound from the turn after 8 urgent grants,
 and every urgent wait above counts the turns that can fall into it
 (``b(n)``, 2 at the entry arbiters in the example). A bound from the load
 that the urgent class can offer (admissions come at most one per 8-cycle
-slot) does not hold at the lookup. One urgent transaction can make up to
-four lookups (its access, a back-invalidation's SLC lookup, a drop and a
-retried access), and at two cycles each the urgent class alone can fill the
-pipeline. Counting every entry as urgent instead would add 4 grants to every
-urgent access in the example, against the 2 that the turns cost.
+slot) is not used at the lookup either. One urgent transaction can make up
+to four lookups (its access, a back-invalidation's SLC lookup, a drop and a
+retried access). Over time that is at most half of the pipeline's cycles,
+but the lookups come in bursts when one hand-over releases several chains,
+so we keep the turn. Counting every entry as urgent instead would add 4
+grants to every urgent access in the example, against the 2 that the turns
+cost.
 
 Waits after admission
 ---------------------
@@ -374,10 +376,9 @@ case, so the bound is not yet proven for the traffic that causes it.
        urgent entry in the example above.
    * - Lookup arbitration
      - ``S``, ``H``, ``Hm``, ``B`` (``Wlkp``)
-     - The class arbiter, at two cycles a grant while the set write-back
-       buffer drains. This covers many entries released in the same cycle,
-       as after a back-invalidation that several chains wait for. 27
-       cycles.
+     - The class arbiter, at one grant per cycle. This covers many entries
+       released in the same cycle, as after a back-invalidation that several
+       chains wait for. 14 cycles.
    * - Snoop round issue slot
      - ``S``, ``Hm``, ``B`` (``Wrnd``)
      - One round per cycle, the class arbiter over the own and
@@ -528,20 +529,20 @@ first case of the next section for both values.
      - 22
      - 22
      - 12
-     - 140
-     - 129
-     - 108
-     - 846
+     - 122
+     - 109
+     - 95
+     - 746
    * - 1 for every cluster
      - 5
      - 16
      - 17
      - 12
      - 8
-     - 125
-     - 119
-     - 103
-     - 767
+     - 105
+     - 99
+     - 90
+     - 661
 
 The region is looked up before eligibility, so the admission term ``A`` is
 two cycles (the scheduler's register and the tracker's line compare), and
@@ -563,7 +564,7 @@ gives the counts of the example in `Contenders`_ (``uT`` = 9, ``uE`` = 12,
 and the AXI ports are best-effort everywhere. The figures are those of the
 hold paths with the reset contracts (snoop 24, CompAck 8). ``S`` is the one
 with write data, because ``BOUND[r]`` must hold for every transaction of
-the requester. A cluster read alone (``S`` = 112) comes to 11 cycles less.
+the requester. A cluster read alone (``S`` = 99) comes to 11 cycles less.
 
 .. list-table::
    :header-rows: 1
@@ -580,43 +581,43 @@ the requester. A cluster read alone (``S`` = 112) comes to 11 cycles less.
    * - Cluster, time-critical region
      - 63
      - 3
-     - 3 x 140
-     - 129
-     - 108
-     - 123
-     - 846
+     - 3 x 122
+     - 109
+     - 95
+     - 110
+     - 746
    * - AXI port 0 to 2, best-effort shareable region
      - 63
      - 3
-     - 4 x 1059
-     - 915
-     - 108
-     - 782
-     - 6107
+     - 4 x 779
+     - 635
+     - 95
+     - 639
+     - 4551
    * - AXI port 3, same region
      - 127
      - 3
-     - 4 x 1059
-     - 915
-     - 108
-     - 782
-     - 6171
+     - 4 x 779
+     - 635
+     - 95
+     - 639
+     - 4615
    * - AXI port 0 to 2, private region
      - 63
      - 3
      - 0
-     - 915
+     - 635
      - 0
-     - 782
-     - 1763
+     - 639
+     - 1340
    * - Maintenance engine, time-critical region
      - 255
      - 3
-     - 4 x 140
+     - 4 x 122
      - 0
-     - 108
-     - 129
-     - 1055
+     - 95
+     - 109
+     - 950
 
 A predecessor's ``H`` is taken with the longest ``Wch`` of its class over
 the other requesters in the host mask. The best-effort predecessors of an
@@ -629,8 +630,8 @@ does not change it.
 In the pool build without a time-critical region there is no
 back-invalidation, ``g`` = 15 at every arbiter but the SLC data port (143
 there, because of the urgent victim reads), ``Wch`` = 28 and ``P`` = 7. That
-gives ``S`` = 227 with write data, ``H`` = 345 and ``Hm`` = 329, and a bound
-of 3037 cycles for AXI ports 0 to 6 and 3101 for port 7, whose fourth slot
+gives ``S`` = 212 with write data, ``H`` = 330 and ``Hm`` = 314, and a bound
+of 2902 cycles for AXI ports 0 to 6 and 2966 for port 7, whose fourth slot
 goes to maintenance. A time-critical region changes the counts as above.
 
 The table leaves out ``Wp``. A clean to physical storage, from a cluster or
@@ -658,10 +659,11 @@ Missed target
 -------------
 
 The requirement for a cluster in the first case is at most 384 cycles, and
-that stays the target. The sound bound is 846 cycles, so the target is
-missed by 462 cycles. The memory write queue no longer adds a room wait to
-the holds, and what remains is the contention of 12 urgent entries at every
-shared resource and a DRAM read inside every hold of the chain.
+that stays the target. The sound bound is 746 cycles, so the target is
+missed by 362 cycles. The two-port lookup arrays took 100 cycles off it
+(``Wlkp`` fell from 27 to 14), and what remains is the contention of 12
+urgent entries at every shared resource and a DRAM read inside every hold
+of the chain.
 
 The cuts below could close part of the gap. Each estimate is for the first
 case from the hold paths, alone and then on top of the rows above it. None
@@ -677,15 +679,10 @@ of them is built.
      - How
    * - Give an unused way back in the fill's own tag write, without a
        second lookup
-     - 22
-     - 824
-     - The drop path (``t + Wlkp + 4``) leaves ``H``, which falls from 140
-       to 135.
-   * - Set write-back that takes no read cycles from the lookup (a second
-       array port or banked sets)
-     - 100
+     - 0
      - 746
-     - A lookup grant costs one cycle, so ``Wlkp`` falls from 27 to 14.
+     - The drop path (``t + Wlkp + 4``) is no longer the longest, so ``H``
+       stays at 122.
    * - Round-issue port of its own for back-invalidations
      - 10
      - 736
@@ -697,17 +694,18 @@ of them is built.
      - A successor reads the SLC instead of DRAM, so the snoop round sets
        the settle time of every predecessor after the first.
    * - Forwarding read data beat by beat
-     - 15
-     - 688
+     - 9
+     - 685
      - The response starts with the first DRAM beat, 3 cycles earlier on
-       every path that ends in a response.
+       every path that ends in a response. The write-queue path then sets
+       ``H``.
    * - Releasing the successor at the predecessor's last response beat
-     - 0
-     - 682
-     - Removes CompAck (12) from the first hold path, which is the longest
-       only once the cuts above are in.
+     - 6
+     - 685
+     - Removes CompAck (12) from the first hold path, which is no longer
+       the longest once the cuts above are in.
 
-With all of them the first case still comes to about 682 cycles. The
+With all of them the first case still comes to about 685 cycles. The
 structure of the chain is the limit. With every arbitration wait at zero
 the hold paths give ``H`` = 67, ``Hm`` = 63, ``B`` = 47 and ``S`` = 55, and
 the first case still comes to 432 cycles, because
@@ -729,12 +727,12 @@ answered at the contract's edge and every CompAck comes after exactly 8
 cycles. The AXI ports keep L out of the SLC until the engine's write of L
 has left the write queue, so every read of L on the chain goes to DRAM, and
 the test checks that it did. ``make test`` measures 288 cycles
-(``MAX_LATENCY``) against a bound of 835 for a read.
+(``MAX_LATENCY``) against a bound of 735 for a read.
 
 The case reaches every term, but none of them near its figure. The chain
 ahead is admitted during our own slot wait, so ``W`` and the chain overlap
 by about 70 cycles. Each predecessor holds L for about 61 cycles against
-``H`` = 140, because admissions come once per 8-cycle slot and no more than
+``H`` = 122, because admissions come once per 8-cycle slot and no more than
 two releases line up in one cycle, so no wait after release comes near its
 figure. Most of the gap comes from counting every contender at every
 resource at once.
@@ -755,7 +753,7 @@ that becomes eligible one cycle after slot 24 started (cycle 193 of the last
 old frame) finds no more cluster 0 slots in that frame, and its first new
 slot is slot 7 of the next frame, at cycle 256 + 56 = 312. It waits 119
 cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) - 1 = 119 instead of
-63, and the bound for the first case above becomes 902.
+63, and the bound for the first case above becomes 802.
 
 A requester that owns no slot in the new table has no bound under it. Its
 transactions are admitted only in reclaimed slots.
@@ -891,14 +889,14 @@ the cycle the port can take it:
      - B in cycle ``t_w + 3 + (K + 1) * U(r) + T(N) + 2 + K``. The last ``K``
        cycles are the B responses of other bursts that can go first.
 
-For example, AXI port 0 in a private region has ``L`` = 1763 and ``R`` =
-1059, so ``U`` = 2822 with 16-byte beats. A 256-beat INCR read of 16-byte
+For example, AXI port 0 in a private region has ``L`` = 1340 and ``R`` =
+779, so ``U`` = 2119 with 16-byte beats. A 256-beat INCR read of 16-byte
 beats is 64 pieces. Alone on the port (``K`` = 0) its last line reaches the
-port at most 63 x 2822 + 1763 = 179,549 cycles after its first piece became
+port at most 63 x 2119 + 1340 = 134,837 cycles after its first piece became
 eligible, and with one other burst outstanding (``K`` = 1) at most 2 x 63 x
-2822 + 1763 = 357,335 cycles. A one-line read of another ID that arrives
-behind it sees ``K`` = 1 and ``T(1)`` = 1763, so its last R beat is on the
-pins at most 4 + 2 x 2822 + 1763 + 2 + 15 + 4 = 7,432 cycles after its AR
+2119 + 1340 = 268,334 cycles. A one-line read of another ID that arrives
+behind it sees ``K`` = 1 and ``T(1)`` = 1340, so its last R beat is on the
+pins at most 4 + 2 x 2119 + 1340 + 2 + 15 + 4 = 5,603 cycles after its AR
 handshake, instead of waiting for the 64 pieces.
 
 Measuring at the pins
@@ -933,8 +931,8 @@ snoop already supplied, and its own back-invalidation. The
 back-invalidation first waits for the victim line's chain, whose entry
 ahead can be of either class. So ``R`` is ``H`` of the entry's class, or
 ``Wlkp + 3 + H + B`` with the longer ``H`` of the two classes for an entry
-that can start a back-invalidation. Under the reset table that is 1197
-cycles for a cluster and 1059 for an AXI port. It is a design figure like
+that can start a back-invalidation. Under the reset table that is 891
+cycles for a cluster and 779 for an AXI port. It is a design figure like
 the terms above.
 
 Measured results
@@ -960,39 +958,39 @@ counted from it.
    * - ``test_latency_worst_case``
      - cluster 0, the directed worst case
      - 288
-     - 835
+     - 735
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
      - 319
-     - 1025
+     - 891
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
      - 94, 156, 236
-     - 846, 9284 to 9348, 1055
+     - 746, 6888 to 6952, 950
    * - ``test_latency_io`` and its two seeds
      - clusters, AXI ports, engine
      - 108, 133, 132
-     - 1914, 1910 to 1974, 2131
+     - 1656, 1652 to 1716, 1862
    * - ``test_mixed_random`` and its two seeds
      - clusters, AXI ports, engine
      - 138, 166, 256
-     - 1914, 9336 to 9400, 2131
+     - 1656, 6936 to 7000, 1862
    * - ``test_latency_urgent_io`` and its two seeds
      - clusters, AXI ports, engine
      - 108, 158, 276
-     - 1662, 1658 to 1722, 1879
+     - 1404, 1400 to 1464, 1610
    * - ``test_latency_best_effort`` and its two seeds
      - clusters, best-effort AXI ports, engine
      - 163, 162, 288
-     - 846, 4133 to 4197, 1055
+     - 746, 3137 to 3201, 950
    * - ``test_latency_stress`` and its three seeds
      - clusters, AXI ports
      - 155, 163
-     - 846, 4025 to 4089
+     - 746, 3042 to 3106
    * - ``test_latency_writeback_storm`` and its two seeds
      - clusters, AXI ports
      - 120, 126
-     - 675, 4025 to 4089
+     - 606, 3042 to 3106
    * - ``test_mem_random`` and its two seeds
      - clusters, AXI ports
      - 152, 167
@@ -1000,17 +998,17 @@ counted from it.
    * - ``test_dr11_table_swap``
      - clusters across the swap
      - 100
-     - 902 for cluster 0, 846 for the others
+     - 802 for cluster 0, 746 for the others
    * - ``test_pool_random`` and its three seeds
      - pool AXI ports 0 to 6, port 7
      - 113, 161
-     - 8581, 8645
+     - 6478, 6542
    * - ``test_maint_latency``
      - maintenance engine, one-line commands other than clean to physical
        storage, from the start write to the done interrupt
      - 274
-     - 1055
+     - 950
 
-The largest measured latency is about a third of its bound (cluster 0's
-288 cycles against 835 in the directed case). The term checks pass in every
+The largest measured latency is about two fifths of its bound (cluster 0's
+288 cycles against 735 in the directed case). The term checks pass in every
 test, so no single term went over its figure either.
