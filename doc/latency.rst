@@ -994,7 +994,7 @@ counted from it.
    * - ``test_mem_random`` and its two seeds
      - clusters, AXI ports
      - 152, 167
-     - 1914, 4061 to 4125
+     - 1656, 3078 to 3142
    * - ``test_dr11_table_swap``
      - clusters across the swap
      - 100
