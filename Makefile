@@ -29,10 +29,13 @@ LINT_WAIVERS := rtl/lint/waivers.vlt
 # encodings still give known values in synthesis
 SLANG_FLAGS  := -q -Wextra -Wno-case-redundant-default -Werror
 
-# Single-port macro models of the kit, for the synthesis lint with macros
+# Macro models of the kit, for the synthesis lint with macros
 SRAM_MODEL_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
 SRAM_MODELS    := $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral_bm_bist.v) \
-                  $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_*x*_bm_bist.v)
+                  $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_*x*_bm_bist.v) \
+                  $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_2P_core_behavioral_ideal.v) \
+                  $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v) \
+                  $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_2P_*x*.v)
 
 MODELS       := $(wildcard model/*.m)
 MODEL_CFLAGS := -std=gnu11 -O2 -mcx16

@@ -204,8 +204,15 @@ the tracker entry as ARID and writes in order on one write ID. The queue
 holds whole lines only, because a partial IO write reads its line and merges
 its bytes in its tracker entry first. While a line is on its way to DRAM, it
 stays visible to reads in the victim buffer or the write queue, and a read
-of it gets the newest copy from there in one cycle on a path of its own,
-without waiting for DRAM. A clean to physical storage with nothing dirty
+of it gets the newest copy from there, whole, on a path of its own, without
+waiting for DRAM. The queue keeps its tags and pointers in registers and its
+line data in two banks of two-port SRAM, even slots in one and odd slots in
+the other. Port A of a bank only writes and port B only reads. A tracker line
+and a victim taken in the same cycle go to neighbouring slots, so each bank
+takes at most one write per cycle. W is sent from a two-line buffer that port
+B fills ahead of the burst, and a line that enters an empty queue goes into
+the buffer straight from its push, so W bursts still follow each other
+without a gap. A clean to physical storage with nothing dirty
 leaves only a persist token in the port, which completes once every write
 queued ahead of it has its B.
 

@@ -575,9 +575,17 @@ per-line age order at an urgent-first port.
      - A queue behind single-port SRAM gets a bubble per line on W and
        drains slower than the budget fills it.
      - high
-     - The 64 lines stay in registers, so W runs back to back.
-     - ``OccupancyWithinBudget`` in every test,
-       ``test_wq_budget_occupancy``, ``test_latency_writeback_storm``
+     - The line data is in two banks of two-port SRAM, even and odd
+       slots, each written on port A and read on port B. The two lines
+       taken in one cycle go to neighbouring slots, so writes never meet
+       on a port. W sends from a two-line buffer that port B fills one
+       burst ahead, with priority over queue returns, and a line pushed
+       into an empty queue enters the buffer from its push. W runs back
+       to back, and a queue return takes one more cycle and waits for at
+       most 8 buffer reads (inside the DRAM read, no term changes).
+     - ``WDataReady`` and ``OccupancyWithinBudget`` in every test,
+       ``memory_throughput``, ``test_wq_budget_occupancy``,
+       ``test_latency_writeback_storm``
    * - RV4-4
      - After a late snoop answer, one transaction can put up to four lines
        into the queue (its victim, the in-time dirty line and the dirty line

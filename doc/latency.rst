@@ -438,12 +438,17 @@ case, so the bound is not yet proven for the traffic that causes it.
        offered. 22 cycles.
    * - Return path from the write queue
      - ``S`` (DRAM read)
-     - The queue returns a whole line to the tracker in one cycle on a path
-       of its own, so DRAM read data is never held back. Reads waiting for
-       that path go lowest entry first, one per cycle, so a read waits at
-       most 15 cycles when every other entry hits the queue at once. A read
-       answered from the queue therefore has its line within 1 + 15 + 6
-       cycles of its lookup answer, inside the 46 of the DRAM read.
+     - The queue returns a whole line to the tracker on a path of its own,
+       so DRAM read data is never held back. A return reads its slot on
+       port B of the slot's SRAM bank, and the line reaches the tracker two
+       cycles later, one more than a register array would take. Reads
+       waiting for the path go lowest entry first, one per cycle, except
+       in a cycle where the W buffer reads the same bank. The W buffer
+       reads at most its two lines plus one line per 4-cycle W burst, so
+       16 returns are done within ``N`` cycles where ``N <= 16 + 2 +
+       N / 4``, that is 24. A read answered from the queue therefore has
+       its line within 1 + 23 + 1 + 6 = 31 cycles of its lookup answer,
+       inside the 46 of the DRAM read, and no term changes.
    * - Response and data channel of the requester
      - ``S`` (``Wch``)
      - One response and one line at a time per port, time-critical entries

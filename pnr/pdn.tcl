@@ -23,7 +23,7 @@ add_pdn_connect -grid core -layers {TopMetal1 TopMetal2}
 # The macros bring their supplies up as Metal4 columns. VDD! covers only the
 # lower third of the macro and VDDARRAY! the rest, so the Metal5 straps are
 # 10 um apart to reach both of them on the 64-word macros as well.
-define_pdn_grid -name sram -macro -cells {RM_IHPSG13_1P_.*} -voltage_domains CORE -grid_over_boundary
+define_pdn_grid -name sram -macro -cells {RM_IHPSG13_[12]P_.*} -voltage_domains CORE -grid_over_boundary
 add_pdn_stripe -grid sram -layer Metal5 -width 2.0 -pitch 20.0 -offset 8.0 -starts_with POWER
 add_pdn_connect -grid sram -layers {Metal4 Metal5}
 add_pdn_connect -grid sram -layers {Metal5 TopMetal1}

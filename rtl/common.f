@@ -5,3 +5,4 @@ rtl/common/slh_fifo.sv
 rtl/common/slh_rr_arb.sv
 rtl/common/slh_class_arb.sv
 rtl/common/slh_ram_sp.sv
+rtl/common/slh_ram_2p.sv

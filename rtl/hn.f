@@ -10,6 +10,7 @@ rtl/common/slh_fifo.sv
 rtl/common/slh_rr_arb.sv
 rtl/common/slh_class_arb.sv
 rtl/common/slh_ram_sp.sv
+rtl/common/slh_ram_2p.sv
 rtl/port/slh_cluster_wb.sv
 rtl/port/slh_cluster_port.sv
 rtl/port/slh_io_wdata.sv

@@ -24,6 +24,10 @@ SRAM_SHAPES := 64x64_c2 256x8_c3 256x16_c2 256x32_c2 256x48_c2 256x64_c2 \
                1024x32_c2 1024x64_c2 2048x64_c2 4096x8_c3 4096x16_c3
 SRAM_NAMES  := $(foreach shape,$(SRAM_SHAPES),RM_IHPSG13_1P_$(shape)_bm_bist)
 
+# Two-port macros that the two-port wrapper can choose
+SRAM_NAMES  += RM_IHPSG13_2P_64x32_c2 \
+               $(foreach shape,256x32_c2 512x32_c2 1024x32_c2,RM_IHPSG13_2P_$(shape)_bm_bist)
+
 export ADDITIONAL_LEFS      = $(foreach name,$(SRAM_NAMES),$(SG13G2)/sg13g2_sram/lef/$(name).lef)
 export ADDITIONAL_SLOW_LIBS = $(foreach name,$(SRAM_NAMES),$(SG13G2)/sg13g2_sram/lib/$(name)_slow_1p08V_125C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach name,$(SRAM_NAMES),$(SG13G2)/sg13g2_sram/lib/$(name)_fast_1p32V_m55C.lib)

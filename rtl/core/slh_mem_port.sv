@@ -2,10 +2,11 @@
 //
 // Writes are whole lines and go through one in-order queue on a single AWID,
 // keeping their data until the B response, so DRAM applies them in order and
-// a read of a queued line is answered from the queue. A write never waits for
-// a read: a DRAM read of its line still in flight lost its line to a later
-// transaction, and its data is dropped. A clean to physical storage leaves a
-// record that completes once every write queued ahead of it has its B.
+// a read of a queued line is answered from the queue. The line data sits in
+// two banks of two-port SRAM, even and odd slots, each written on port A and
+// read on port B, and W sends from a two-line buffer that is filled ahead of
+// it. A clean to physical storage leaves a record that completes once every
+// write queued ahead of it has its B.
 `include "slh_assert.svh"
 
 module slh_mem_port
@@ -67,12 +68,17 @@ module slh_mem_port
 
   localparam int unsigned WriteIndexWidth = $clog2(WriteDepth);
   localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned BankDepth = WriteDepth / NumBanks;
+  localparam int unsigned BankAddrWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1;
+  localparam int unsigned BufferLines = 2;
   localparam logic [7:0] BurstLen = 8'(BeatsPerLine - 1);
   localparam logic [2:0] BurstSize = 3'($clog2(BeatBytes));
   localparam logic [3:0] DramCache = 4'b0011;
 
   typedef logic [WriteIndexWidth-1:0] write_index_t;
   typedef logic [WriteCountWidth-1:0] write_count_t;
+  typedef logic [BankAddrWidth-1:0] bank_addr_t;
 
   // The DRAM side takes no response while we are in reset
   logic running_q;
@@ -85,23 +91,38 @@ module slh_mem_port
     end
   end
 
-  // Write queue
-  logic         [WriteDepth-1:0] wq_valid_q;
-  line_addr_t   [WriteDepth-1:0] wq_line_q;
-  line_t        [WriteDepth-1:0] wq_data_q;
-  write_index_t                  wq_head_q;
-  write_index_t                  wq_aw_q;
-  write_index_t                  wq_w_q;
-  write_index_t                  wq_tail_q;
-  write_count_t                  wq_count_q;
-  write_count_t                  wq_unsent_aw_q;
-  write_count_t                  wq_unsent_w_q;
-  beat_index_t                   w_beat_q;
+  // Write queue tags and pointers
+  logic         [ WriteDepth-1:0] wq_valid_q;
+  line_addr_t   [ WriteDepth-1:0] wq_line_q;
+  write_index_t                   wq_head_q;
+  write_index_t                   wq_aw_q;
+  write_index_t                   wq_w_q;
+  write_index_t                   wq_tail_q;
+  write_count_t                   wq_count_q;
+  write_count_t                   wq_unsent_aw_q;
+  write_count_t                   wq_unsent_w_q;
+  beat_index_t                    w_beat_q;
+  write_index_t                   wq_fetch_q;
+  write_count_t                   wq_unfetched_q;
+
+  // W buffer
+  line_t        [BufferLines-1:0] buffer_q;
+  logic                           buffer_head_q;
+  logic         [            1:0] buffer_count_q;
+  logic                           fetch_pending_q;
+  logic                           fetch_bank_q;
+  logic                           fetch_index_q;
+  logic                           bypass;
+  logic                           fetch;
+  logic                           buffer_room;
+  logic                           buffer_ready;
+  logic                           buffer_fill_index;
+  line_t                          bypass_data;
 
   // A persist token takes no queue slot, and a persist write takes a slot and
   // a record
-  logic                          wr_token;
-  logic                          wr_persist;
+  logic                           wr_token;
+  logic                           wr_persist;
 
   assign wr_token   = (wr_i.kind == MemWritePersist) && (wr_i.strb == '0);
   assign wr_persist = wr_i.kind == MemWritePersist;
@@ -159,8 +180,8 @@ module slh_mem_port
 
   assign w_allowed = 32'(wq_unsent_w_q) > 32'(wq_unsent_aw_q);
 
-  assign dram_w_valid_o = w_allowed;
-  assign dram_w_o.data = wq_data_q[wq_w_q][BeatWidth*w_beat_q+:BeatWidth];
+  assign dram_w_valid_o = w_allowed && buffer_ready;
+  assign dram_w_o.data = buffer_q[buffer_head_q][BeatWidth*w_beat_q+:BeatWidth];
   assign dram_w_o.strb = '1;
   assign dram_w_o.last = w_beat_q == beat_index_t'(BeatsPerLine - 1);
 
@@ -220,14 +241,157 @@ module slh_mem_port
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (push_wr) begin
-      wq_data_q[wq_tail_q] <= wr_i.data;
-    end
-    if (push_victim) begin
-      wq_data_q[victim_slot] <= victim_i.data;
+  // Line data banks. A tracker line and a victim taken together go to
+  // neighbouring slots, so each bank sees at most one write per cycle. Port B
+  // reads for the W buffer first and for the return path otherwise.
+  logic         [NumBanks-1:0] bank_write;
+  bank_addr_t   [NumBanks-1:0] bank_write_addr;
+  line_t        [NumBanks-1:0] bank_write_data;
+  logic         [NumBanks-1:0] bank_read;
+  bank_addr_t   [NumBanks-1:0] bank_read_addr;
+  line_t        [NumBanks-1:0] bank_read_data;
+  line_t        [NumBanks-1:0] bank_write_echo;
+
+  logic                        fetch_read;
+  write_index_t                serve_slot;
+  logic                        serve_request;
+  logic                        serve_ready;
+  logic                        serve_read;
+
+  assign serve_ready = !(fetch_read && (serve_slot[0] == wq_fetch_q[0]));
+  assign serve_read  = serve_request && serve_ready;
+
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      bank_write[bank] = 1'b0;
+      bank_write_addr[bank] = '0;
+      bank_write_data[bank] = wr_i.data;
+      if (push_wr && (wq_tail_q[0] == 1'(bank))) begin
+        bank_write[bank] = 1'b1;
+        bank_write_addr[bank] = bank_addr_t'(wq_tail_q >> 1);
+      end else if (push_victim && (victim_slot[0] == 1'(bank))) begin
+        bank_write[bank] = 1'b1;
+        bank_write_addr[bank] = bank_addr_t'(victim_slot >> 1);
+        bank_write_data[bank] = victim_i.data;
+      end
+
+      bank_read[bank] = 1'b0;
+      bank_read_addr[bank] = '0;
+      if (fetch_read && (wq_fetch_q[0] == 1'(bank))) begin
+        bank_read[bank] = 1'b1;
+        bank_read_addr[bank] = bank_addr_t'(wq_fetch_q >> 1);
+      end else if (serve_read && (serve_slot[0] == 1'(bank))) begin
+        bank_read[bank] = 1'b1;
+        bank_read_addr[bank] = bank_addr_t'(serve_slot >> 1);
+      end
     end
   end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
+    slh_ram_2p #(
+        .DEPTH     (BankDepth),
+        .WIDTH     (LineWidth),
+        .WRITE_MASK(1'b0)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .a_req_i  (bank_write[bank]),
+        .a_we_i   (1'b1),
+        .a_addr_i (bank_write_addr[bank]),
+        .a_wdata_i(bank_write_data[bank]),
+        .a_wmask_i('1),
+        .a_rdata_o(bank_write_echo[bank]),
+        .b_req_i  (bank_read[bank]),
+        .b_we_i   (1'b0),
+        .b_addr_i (bank_read_addr[bank]),
+        .b_wdata_i('0),
+        .b_wmask_i('1),
+        .b_rdata_o(bank_read_data[bank])
+    );
+  end
+
+  // W buffer, filled in queue order. A line pushed into an empty fetch queue
+  // is taken straight from its push, so an idle queue sends it as early as
+  // before. Otherwise the line is read from its bank and registered a cycle
+  // later. A buffer line is free again from the cycle of its last W beat.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_fetch_q <= '0;
+      wq_unfetched_q <= '0;
+      buffer_head_q <= '0;
+      buffer_count_q <= '0;
+      fetch_pending_q <= 1'b0;
+      fetch_bank_q <= '0;
+      fetch_index_q <= '0;
+    end else begin
+      wq_fetch_q <= wq_fetch_q + write_index_t'(fetch);
+      wq_unfetched_q <= wq_unfetched_q + push_count - write_count_t'(fetch);
+      buffer_count_q <= buffer_count_q + 2'(fetch) - 2'(w_last_fire);
+      if (w_last_fire) begin
+        buffer_head_q <= !buffer_head_q;
+      end
+      fetch_pending_q <= fetch_read;
+      if (fetch_read) begin
+        fetch_bank_q  <= wq_fetch_q[0];
+        fetch_index_q <= buffer_fill_index;
+      end
+    end
+  end
+
+  assign buffer_room = 32'(buffer_count_q) - 32'(w_last_fire) < BufferLines;
+  assign bypass = buffer_room && (wq_unfetched_q == '0) && (push_count != '0);
+  assign fetch_read = buffer_room && (wq_unfetched_q != '0);
+  assign fetch = bypass || fetch_read;
+  assign buffer_fill_index = buffer_head_q ^ buffer_count_q[0];
+  assign bypass_data = push_wr ? wr_i.data : victim_i.data;
+  assign buffer_ready = (buffer_count_q != '0) && !(fetch_pending_q && (fetch_index_q == buffer_head_q));
+
+  always_ff @(posedge clk_i) begin
+    if (bypass) begin
+      buffer_q[buffer_fill_index] <= bypass_data;
+    end
+    if (fetch_pending_q) begin
+      buffer_q[fetch_index_q] <= bank_read_data[fetch_bank_q];
+    end
+  end
+
+  // Return path: the bank read of a served slot is registered and goes to the
+  // tracker in the cycle after
+  logic   serve_pending_q;
+  logic   serve_bank_q;
+  entry_t serve_pending_entry_q;
+  entry_t serve_entry;
+  entry_t queue_entry_q;
+  line_t  queue_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serve_pending_q <= 1'b0;
+      serve_bank_q <= 1'b0;
+      serve_pending_entry_q <= '0;
+      queue_line_valid_o <= 1'b0;
+      queue_entry_q <= '0;
+    end else begin
+      serve_pending_q <= serve_read;
+      if (serve_read) begin
+        serve_bank_q <= serve_slot[0];
+        serve_pending_entry_q <= serve_entry;
+      end
+      queue_line_valid_o <= serve_pending_q;
+      if (serve_pending_q) begin
+        queue_entry_q <= serve_pending_entry_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (serve_pending_q) begin
+      queue_data_q <= bank_read_data[serve_bank_q];
+    end
+  end
+
+  assign queue_line_o = '{entry: queue_entry_q, data: queue_data_q};
 
   // Write errors
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,11 +441,12 @@ module slh_mem_port
       .rd_i               (rd_i),
       .rd_data_valid_o    (rd_data_valid_o),
       .rd_data_o          (rd_data_o),
-      .queue_line_valid_o (queue_line_valid_o),
-      .queue_line_o       (queue_line_o),
+      .serve_valid_o      (serve_request),
+      .serve_ready_i      (serve_ready),
+      .serve_entry_o      (serve_entry),
+      .serve_slot_o       (serve_slot),
       .wq_valid_i         (wq_valid_q),
       .wq_line_i          (wq_line_q),
-      .wq_data_i          (wq_data_q),
       .wq_head_i          (wq_head_q),
       .victim_line_valid_i(victim_line_valid_i),
       .victim_line_i      (victim_line_i),
@@ -303,10 +468,11 @@ module slh_mem_port
       .read_error_resp_o  (read_error_resp_o)
   );
 
-  // Victims never complete a clean, so only their line and data are used
+  // Victims never complete a clean, so only their line and data are used.
+  // Port A only writes.
   logic unused_fields;
 
-  assign unused_fields = ^{victim_i.kind, victim_i.entry, victim_i.strb};
+  assign unused_fields = ^{victim_i.kind, victim_i.entry, victim_i.strb, bank_write_echo};
 
   // Checks
   `SLH_ASSERT_INIT(WriteDepthPowerOfTwo, (WriteDepth & (WriteDepth - 1)) == 0)
@@ -319,6 +485,15 @@ module slh_mem_port
   `SLH_ASSERT(AwStable, dram_aw_valid_o && !dram_aw_ready_i |=> dram_aw_valid_o && $stable
                         (dram_aw_o))
   `SLH_ASSERT(WStable, dram_w_valid_o && !dram_w_ready_i |=> dram_w_valid_o && $stable(dram_w_o))
+
+  // The W buffer keeps ahead of W, so a burst whose AW is out never waits for
+  // its data, and each bank takes one write per cycle
+  `SLH_ASSERT(WDataReady, w_allowed |-> buffer_ready)
+  `SLH_ASSERT(BufferWithinDepth, 32'(buffer_count_q) <= BufferLines)
+  `SLH_ASSERT(BufferHoldsWLines, 32'(wq_unfetched_q) + 32'(buffer_count_q) == 32'(wq_unsent_w_q))
+  `SLH_ASSERT(FetchInQueueOrder, wq_fetch_q == wq_w_q + write_index_t'(buffer_count_q))
+  `SLH_ASSERT(OneWritePerBank, push_wr && push_victim |-> wq_tail_q[0] != victim_slot[0])
+  `SLH_ASSERT(FetchOfPushedLine, fetch_read |-> wq_valid_q[wq_fetch_q])
 
   // Writes leave in queue order: AW and W only for queued lines, W behind its
   // own AW, and B only for the oldest line, once its W burst is out

@@ -7,7 +7,8 @@
 // DRAM. A line that enters the queue also answers the reads of it that have
 // not offered their AR yet, so no AR ever follows a queued write of its line.
 // Queue returns have their own path into the tracker, so DRAM R is never held,
-// and AR issue serves time-critical reads first.
+// and AR issue serves time-critical reads first. A return reads its slot from
+// the queue's SRAM when the port grants it.
 `include "slh_assert.svh"
 
 module slh_mem_reads
@@ -21,17 +22,20 @@ module slh_mem_reads
     input logic running_i,
 
     // Reads from the tracker
-    input  logic            rd_valid_i,
-    input  mem_read_t       rd_i,
-    output logic            rd_data_valid_o,
-    output mem_read_data_t  rd_data_o,
-    output logic            queue_line_valid_o,
-    output mem_queue_line_t queue_line_o,
+    input  logic           rd_valid_i,
+    input  mem_read_t      rd_i,
+    output logic           rd_data_valid_o,
+    output mem_read_data_t rd_data_o,
 
-    // Write queue contents
+    // Return of a queued line, one slot read per cycle
+    output logic                            serve_valid_o,
+    input  logic                            serve_ready_i,
+    output entry_t                          serve_entry_o,
+    output logic   [$clog2(WriteDepth)-1:0] serve_slot_o,
+
+    // Write queue tags
     input logic       [        WriteDepth-1:0] wq_valid_i,
     input line_addr_t [        WriteDepth-1:0] wq_line_i,
-    input line_t      [        WriteDepth-1:0] wq_data_i,
     input logic       [$clog2(WriteDepth)-1:0] wq_head_i,
 
     // Victim path: lines on their way, and the one entering the queue
@@ -206,7 +210,7 @@ module slh_mem_reads
   assign check_takes_write = check_valid && !victim_hit && write_push_i &&
       (write_push_line_i == check_line);
   assign queue_match = check_valid && !victim_hit && !check_takes_write && wq_hit;
-  assign serve_from_check = queue_match && !serve_wait_valid;
+  assign serve_from_check = queue_match && !serve_wait_valid && serve_ready_i;
   assign serve_entry = serve_wait_valid ? serve_wait_entry : check_entry;
   assign serve_slot = serve_wait_valid ? slot_q[serve_wait_entry] : wq_hit_slot;
 
@@ -343,7 +347,7 @@ module slh_mem_reads
         end
       end
 
-      if (serve_wait_valid) begin
+      if (serve_wait_valid && serve_ready_i) begin
         state_q[serve_wait_entry] <= ReadIdle;
       end
 
@@ -372,31 +376,12 @@ module slh_mem_reads
   end
 
   // Queue return, one whole line per cycle
-  logic   serve;
-  entry_t queue_entry_q;
-  line_t  queue_data_q;
+  logic serve;
 
-  assign serve = serve_wait_valid || serve_from_check;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queue_line_valid_o <= 1'b0;
-      queue_entry_q <= '0;
-    end else begin
-      queue_line_valid_o <= serve;
-      if (serve) begin
-        queue_entry_q <= serve_entry;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (serve) begin
-      queue_data_q <= wq_data_i[serve_slot];
-    end
-  end
-
-  assign queue_line_o = '{entry: queue_entry_q, data: queue_data_q};
+  assign serve = (serve_wait_valid || queue_match) && serve_ready_i;
+  assign serve_valid_o = serve_wait_valid || queue_match;
+  assign serve_entry_o = serve_entry;
+  assign serve_slot_o = serve_slot;
 
   // DRAM beats arrive in order within a burst, so we count them per entry
   beat_index_t [NumEntries-1:0] r_beat_q;
@@ -451,9 +436,8 @@ module slh_mem_reads
                         (dram_ar_o))
   `SLH_ASSERT(ArGrantRequested, (ar_grant & ~ar_request) == '0)
   `SLH_ASSERT(ArHeldStillWaiting, ar_held_q |-> ar_request[ar_held_entry_q])
-  `SLH_ASSERT(
-      ServedSlotQueued,
-      serve_wait_valid || serve_from_check |-> wq_valid_i[serve_slot] || slot_held_o[serve_slot])
+  `SLH_ASSERT(ServedSlotQueued, serve |-> wq_valid_i[serve_slot] || slot_held_o[serve_slot])
+  `SLH_ASSERT(ServeHeldUntilReady, serve_valid_o && !serve_ready_i |=> serve_valid_o)
   `SLH_ASSERT(QueuedLineNotRead, check_valid && wq_hit |=> !ar_request[$past(check_entry)])
   `SLH_ASSERT(NoArAfterQueuedWrite, dram_ar_valid_o && !ar_held_q |-> !queued(
                                     wq_valid_i, wq_line_i, line_q[ar_entry]))

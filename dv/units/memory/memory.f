@@ -2,6 +2,7 @@
 rtl/pkg/slh_pkg.sv
 rtl/common/slh_fifo.sv
 rtl/common/slh_ram_sp.sv
+rtl/common/slh_ram_2p.sv
 rtl/common/slh_rr_arb.sv
 rtl/common/slh_class_arb.sv
 rtl/core/slh_slc_data.sv
