@@ -200,7 +200,7 @@ The SLC has two banks on the low set bit. Each access reads or writes a
 whole line with byte enables. A way that an entry will still read or write
 is pinned and cannot be chosen as a victim. Dirty victims go through a
 victim buffer into the memory write queue. The memory port issues reads with
-the tracker entry as ARID and writes in order on one write ID. The queue
+the tracker entry as ARID and writes in queue order on write ID 0. The queue
 holds whole lines only, because a partial IO write reads its line and merges
 its bytes in its tracker entry first. While a line is on its way to DRAM, it
 stays visible to reads in the victim buffer or the write queue, and a read
@@ -212,9 +212,15 @@ and a victim taken in the same cycle go to neighbouring slots, so each bank
 takes at most one write per cycle. W is sent from a two-line buffer that port
 B fills ahead of the burst, and a line that enters an empty queue goes into
 the buffer straight from its push, so W bursts still follow each other
-without a gap. A clean to physical storage with nothing dirty
-leaves only a persist token in the port, which completes once every write
-queued ahead of it has its B.
+without a gap. The copy of a clean to physical storage goes out on write
+ID 1 as soon as no older write of its line is at DRAM, ahead of the queue.
+It drops the older writes of its line that have not been sent, and a later
+write of its line waits for its B, so DRAM still applies the writes of a
+line in order. Its requester therefore waits for at most two DRAM writes
+and not for the queue. A clean with nothing dirty leaves only a persist
+token in the port, which completes at the B of the youngest write of its
+line queued ahead of it, after making that write a persist write if it has
+not been sent.
 
 Maintenance engine
 ~~~~~~~~~~~~~~~~~~

@@ -216,10 +216,10 @@ are part of the interface specification.
        physical storage of X finds no owner and an SLC miss, has nothing to
        write and answers at once, before DRAM holds the data.
      - medium
-     - With nothing dirty to copy, clean to physical storage queues a write
-       of the line with no byte strobes behind any older queued write and
-       answers after its write response. Writes share one write ID, so that
-       response comes after the older write's.
+     - With nothing dirty to copy, clean to physical storage queues a
+       persist token, which answers after the B of the youngest write of
+       its line queued before it. That write answers after every older
+       write of the line, which DRAM applies in order.
      - ``test_rv4_persist_queued_write``, ``test_rv4_persist_pending_write``
    * - RV-5
      - Cluster 1 holds X as SD and cluster 2 as SC. Cluster 0's ReadUnique
@@ -340,9 +340,11 @@ below give the fixes as built in the revised plan of the next section.
        that cleans to physical storage stays near 383 + 100, also with a
        second write ID, and AXI has no write interleaving across IDs.
      - high
-     - The wait stays, as the term ``Wp`` = 180 of the clean's own bound,
-       and no other transaction waits for it. A token takes no queue slot
-       and issues nothing, and no read waits for a write any more.
+     - The wait stays, as the term ``Wp`` of the clean's own bound, and no
+       other transaction waits for it. A token takes no queue slot and
+       issues nothing, and no read waits for a write any more. With the
+       persist write ID the clean no longer waits behind the queue, and
+       ``Wp`` is 150.
      - ``test_mem_persist`` (``test_mem_persist_behind_queue``),
        ``test_latency_clean_physical``, ``TermSWp`` in every test
    * - RV2-5
@@ -379,8 +381,11 @@ below give the fixes as built in the revised plan of the next section.
      - With a second write ID, a persist write of L on ID 1 and a later
        victim of L on ID 0 reach DRAM in the wrong order.
      - high
-     - Not needed. Every write keeps the single AWID 0.
-     - The memory port proof (every AW carries AWID 0)
+     - The persist write ID came back with the term ``Wp``. A later write
+       of the line waits in the queue for the persist write's B and does
+       not hold up the lines behind it.
+     - ``LineOrderAcrossIds`` in every test, the DRAM pin checkers of
+       both testbenches, ``memory_persist_id``
    * - RV2-9
      - A best-effort cluster read evicts a filter entry of a time-critical
        line, and its back-invalidation runs at best-effort priority, so
@@ -612,10 +617,13 @@ per-line age order at an urgent-first port.
    * - RV4-7
      - ``Wp`` grows with the queue's depth, to 308 cycles at 64 lines.
      - medium
-     - ``Wp`` comes from the derived largest occupancy (50 lines), 252
-       cycles.
-     - ``OccupancyWithinBudget`` in every test. ``test_maint_latency``
-       does not yet measure a clean to physical storage under load.
+     - The copy of a clean to physical storage goes on a write ID of its
+       own and waits only for the DRAM writes of its line, so ``Wp`` no
+       longer depends on the queue. It is 150 cycles.
+     - ``TermSWp`` in every test, ``memory_persist_id``,
+       ``test_mem_persist`` (``test_mem_persist_behind_queue``).
+       ``test_maint_latency`` does not yet measure a clean to physical
+       storage under load.
    * - RV4-8
      - The plan's estimate of about 780 cycles rests on two errors that
        cancel.

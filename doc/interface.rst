@@ -1372,13 +1372,20 @@ DRAM master
 
 Every DRAM burst is one line: INCR, four beats of 16 bytes, line aligned,
 with every write strobe set. Reads use the tracker entry as ARID, so up to
-16 reads can be outstanding with different IDs. Every write uses AWID 0, so
-the controller applies them in order. The controller may order reads and
-writes of one line as it likes, because the home never first asserts
-ARVALID for a line while a write of that line is in flight. A write of a
-line can be issued while a read of that line is in flight. That read
-belongs to a transaction that has already handed the line on, and the home
-drops its data. The home keeps ``dram_r_ready_o`` and ``dram_b_ready_o``
+16 reads can be outstanding with different IDs. Writes use two IDs. The
+DRAM write of a clean to physical storage uses AWID 1, the persist write
+ID, and every other write uses AWID 0. The controller may complete writes
+of different IDs in any order, and applies the writes of one ID in order.
+The home never first asserts AWVALID for a line on one write ID while a
+write of that line on the other ID is in flight, so DRAM applies the writes
+of every line in the order the home queued them. W beats follow the order of
+the AW handshakes, as AXI4 requires.
+
+The controller may order reads and writes of one line as it likes, because
+the home never first asserts ARVALID for a line while a write of that line
+is in flight. A write of a line can be issued while a read of that line is
+in flight. That read belongs to a transaction that has already handed the
+line on, and the home drops its data. The home keeps ``dram_r_ready_o`` and ``dram_b_ready_o``
 high from the third cycle after ``rst_ni`` rises, when the rest of the
 block leaves reset.
 
@@ -1406,17 +1413,37 @@ the write queue can fill (see `Memory write queue`_).
 Memory write queue
 ~~~~~~~~~~~~~~~~~~
 
-Every line on its way to DRAM passes one in-order write queue of 64 whole
-lines: SLC victims, dirty back-invalidation data that misses the SLC, the
-copy of a clean to physical storage, and IO and cluster writes that find no
-SLC way. A write never leaves a partial line in the queue, because a
-partial IO write is merged into the whole line first (see `Partial
-writes`_). The queue issues AW and W in queue order, and a line leaves the
-queue at its B. It takes a line from the tracker and one from the SLC
-victim buffer in the same cycle, the tracker's line first in queue order.
-AW runs at most one line ahead of the W burst in progress, so while lines
-wait their W bursts follow each other without a gap, and a write's B can
-come within the 40 cycles of the rule above.
+Every line on its way to DRAM passes one write queue of 64 whole lines:
+SLC victims, dirty back-invalidation data that misses the SLC, the copy of
+a clean to physical storage, and IO and cluster writes that find no SLC
+way. A write never leaves a partial line in the queue, because a partial IO
+write is merged into the whole line first (see `Partial writes`_). The
+queue sends its other lines on AWID 0 in queue order, and a line leaves the queue
+at its B. It takes a line from the tracker and one from the SLC victim
+buffer in the same cycle, the tracker's line first in queue order. AW runs
+at most one line ahead of the W burst in progress, so while lines wait
+their W bursts follow each other without a gap, and a write's B can come
+within the 40 cycles of the rule above.
+
+The copy of a clean to physical storage (a persist write) does not wait
+for the queue. It is sent on AWID 1 as soon as no older write of its line
+is in flight, ahead of the lines waiting on AWID 0. Per line the queue keeps
+these rules, which a verifier can check at the pins:
+
+* An older write of the line that has not been sent when the persist write
+  arrives is dropped and never reaches DRAM, because the persist write
+  carries newer data. A write counts as sent from the cycle it is taken
+  into the queue's W buffer, at most two lines ahead of W and before its
+  AW, so a write whose AW is seen can still have been sent.
+* An older write of the line that has been sent is waited for. The persist
+  write's AW is asserted only after that write's B.
+* A later write of the line waits for the persist write's B and then goes
+  out on AWID 0 in queue order, without holding up the lines behind it.
+* Two persist writes of one line both reach DRAM, in queue order, on AWID 1.
+
+A persist token (see `Clean to physical storage`_) that finds an unsent
+write of its line makes the youngest such write a persist write in the same
+way, and the older unsent writes of the line are dropped.
 
 The tracker's writes reach the queue through one port that grants
 time-critical work first. Work of a back-invalidation is time critical in
@@ -1496,26 +1523,28 @@ Clean to physical storage
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A clean to physical storage that has a dirty line to copy (from a snoop or
-from the SLC) queues that line as a write, and completes at its B. When the
-snoop brings the dirty line, the same data is written into the SLC way and
-into the write queue in the same cycles, so the line is never read back
-from the SLC.
+from the SLC) queues that line as a persist write, and completes in the
+cycle after the B of that write. When the snoop brings the dirty line, the
+same data is written into the SLC way and into the write queue in the same
+cycles, so the line is never read back from the SLC.
 
 With nothing dirty, the home queues a persist token instead. A token takes
-no room in the write queue and sends nothing to DRAM. It is placed behind
-every write in the queue when it arrives, and it completes in the cycle
-after the last of those writes has its B. Every earlier write of its own
-line is among them: a transaction hands its line on only once its write is
-queued, and a token waits at the queue input while an SLC victim of its line
-is still in the victim read stages or the victim buffer. Completions leave
+no room in the write queue and sends nothing to DRAM. It completes in the
+cycle after the B of the youngest write of its line that was queued before
+it (which the token first makes a persist write if it has not been sent),
+or in the next cycle if no write of its line is queued. Every earlier write
+of its own line is queued by then: a transaction hands its line on only
+once its write is queued, and a token waits at the queue input while an
+SLC victim of its line is still in the victim read stages or the victim
+buffer. A clean never waits for writes of other lines. Completions leave
 in the order the port took them, at most one per cycle.
 
 The clean answers an error when a DRAM write of its line fails before it
 completes. For a copied line that is the copy's own B. For a token it is
-the B of any older queued write of the same line. The requester then gets
-``ErrData`` with state I, and the maintenance engine logs cause 1. Only
-the clean itself waits for its token or its copy. The line is handed on to
-the next transaction once the copy or the token is queued.
+the B of any write of the same line that it waits behind. The requester
+then gets ``ErrData`` with state I, and the maintenance engine logs cause
+1. Only the clean itself waits for its token or its copy. The line is
+handed on to the next transaction once the copy or the token is queued.
 
 DRAM errors
 ~~~~~~~~~~~
@@ -1811,8 +1840,8 @@ the effect of each operation on a line in a shareable region.
      - Invalidate (3)
    * - Clean, or absent
      - No change
-     - No change. The response waits for every DRAM write queued before
-       it (see `Clean to physical storage`_).
+     - No change. The response waits for the DRAM writes of the line
+       queued before it (see `Clean to physical storage`_).
      - Every cluster copy invalidated
      - Every cluster copy invalidated
    * - Dirty in a cluster (owner in UD or SD)
@@ -1850,8 +1879,8 @@ SLC allocates a way under the region's way mask and class like any write,
 and goes to the memory write queue when no way can be allocated. In a
 private region, and in the pool build, the filter is not used, so
 operations 0, 2 and 3 change nothing and operation 1 only writes a dirty
-SLC line to DRAM. Operation 1 still waits there for the DRAM writes
-queued before it, as the request class does.
+SLC line to DRAM. Operation 1 still waits there for the DRAM writes of
+its line queued before it, as the request class does.
 
 .. list-table:: SLC line operations
    :header-rows: 1
@@ -2451,7 +2480,12 @@ requests can meet on one address or resource.
      - The clean waits for that write's B and answers an error.
    * - Request after a clean to physical storage on the same line
      - It proceeds once the copy or the persist token is queued, before
-       the DRAM write response. A later read sees the latest data.
+       the DRAM write response. A later read sees the latest data. A later
+       DRAM write of the line waits for the persist write's B.
+   * - Clean to physical storage with older writes of its line queued
+     - Those not yet sent are dropped, and the persist write carries the
+       line. One already sent is waited for before the persist write's AW.
+       Writes of other lines are not waited for.
    * - Maintenance line operation and another request, same line
      - Serialized in admission order like any two requesters. The engine
        keeps at most one line operation per line in flight.

@@ -192,7 +192,7 @@ access behind the write queue.
 
 The memory write queue never refuses a line, so a tracker write waits only
 for its grant at the port and for a victim of its own line that is still on
-its way from the SLC. The queue keeps its lines in order on one write ID,
+its way from the SLC. The queue keeps the writes of each line in order,
 and the writes of one line are never at the port together, because an entry
 hands its line on only after its write is in the queue. So an urgent write
 that passes an older best-effort write at the port never reorders the writes
@@ -417,18 +417,13 @@ case, so the bound is not yet proven for the traffic that causes it.
        physical storage with nothing dirty queues a persist token, which is
        no write. So a read of a queued line is answered from the queue and
        never waits for a DRAM write response.
-   * - Write queue ahead of a clean to physical storage
+   * - DRAM writes of the line of a clean to physical storage
      - ``Wp``, for its own requester
-     - The clean completes in the cycle after every write queued ahead of
-       it has its B. Under the slot budget the queue holds at most 50
-       lines, no write waits for a read, AW runs at most one line ahead of
-       the W burst in progress, and W takes 4 cycles per line, so the last
-       B comes within 4 x 50 + 40 cycles. Completions leave one per cycle,
-       and at most 11 other cleans (one per other entry that can hold a
-       cluster or engine transaction) can complete ahead. ``Wp`` = 200 + 40
-       + 1 + 11 = 252 cycles. Nobody
-       else waits for it, because the line is handed on once the copy or
-       token is queued.
+     - Counted from the copy or token entering the queue. The clean waits
+       for at most two DRAM writes of its own line, never for the queue,
+       as the derivation below shows. ``Wp`` = 150 cycles. Nobody else
+       waits for it, because the line is handed on once the copy or token
+       is queued.
    * - DRAM read address issue
      - ``S`` (``War``)
      - The memory port offers one AR at a time with the class arbiter.
@@ -465,6 +460,43 @@ cluster that keeps answering late can fill the queue. The bounds of the
 other requesters therefore hold only while every cluster keeps its snoop
 contract. The DRAM term holds only while DRAM keeps
 its 40-cycle limit.
+
+The persist wait ``Wp``
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The copy of a clean to physical storage is a persist write on its own
+write ID, and a token with an unsent write of its line makes that write
+one (interface specification, Memory write queue). Say the copy or token
+enters the queue in cycle ``t``. We count the clean's worst case:
+
+1. The youngest write of its line already sent was taken into the W buffer
+   by cycle ``t``. Its AW is asserted by ``t + 3``, behind at most the AW
+   of the other buffered line, and DRAM answers within 40 cycles, so its B
+   comes by ``t + 43``. Older writes of the line have the same write ID
+   and answered before it. The persist write may go from ``t + 44``.
+2. Persist writes go before the other lines, oldest first. At most 11
+   other cleans (one per other entry that can hold a cluster or engine
+   transaction) have one each, and two lines can already be in the W
+   buffer, so at most 13 W bursts of 4 cycles are ahead of the persist
+   write. Fetching a line and its AW take 6 cycles more, so its AW is
+   asserted by ``t + 44 + 4 x 12 + 6``.
+3. Its B comes within 40 cycles, the completion leaves in the next cycle,
+   and at most 11 other completions leave ahead of it, one per cycle.
+
+So ``Wp`` = (3 + 40 + 1) + (48 + 6) + 40 + 1 + 11 = 150 cycles, against 252
+when the clean waited behind every queued write on one write ID. A token
+whose line has only sent writes waits for step 1 alone, and a token with
+nothing of its line queued completes in the next cycle. A later write of
+the line waits for the persist write's B and goes out on write ID 0, so
+the clean never waits for it. The figure is ``MemPersistWaitCycles``, and
+the tracker's term check ``TermSWp`` uses it for every clean to physical
+storage.
+
+A line that waits for a persist write's B does not hold up the queue, but
+it stays in the queue while it waits. The largest occupancy of 50 lines
+(interface specification, Memory write queue) assumes that W is busy
+whenever a line waits, which such lines break for as long as ``Wp``. The room checks run in every test, and this part
+rests on them and is not proven.
 
 Why each term appears once
 --------------------------
@@ -651,10 +683,8 @@ present clusters, and writes any dirty snoop data into the SLC or the write
 queue. An SLC clean reads the SLC line instead of snooping and finishes
 with the line once the copy is in the write queue. Clean to physical
 storage also finishes with its line at the write queue. Its own completion,
-and so the engine's latency for it, further waits for the DRAM write
-response behind every write queued ahead of it on the single write ID. That
-wait depends on the write queue's occupancy and is not part of the engine's
-figure. One-line commands of clean to PoC and of clean and invalidate are
+and so the engine's latency for it, further waits for ``Wp``, which is not
+part of the engine's figure. One-line commands of clean to PoC and of clean and invalidate are
 measured by ``make test`` (``test_maint_latency``), from the start write to
 the completion interrupt, under cluster traffic. The other operations are
 not measured yet.

@@ -233,7 +233,8 @@
 // until ready
 `define TB_DRAM_CHECKS \
   `TB_CHECK(dram_aw_line, dram_awvalid |-> dram_awlen == 8'd3 && dram_awsize == 3'd4 && \
-      dram_awburst == 2'd1 && dram_awaddr[5:0] == 6'd0 && dram_awid == DramWriteId && \
+      dram_awburst == 2'd1 && dram_awaddr[5:0] == 6'd0 && \
+      (dram_awid == DramWriteId || dram_awid == DramPersistId) && \
       dram_awcache == 4'b0011 && dram_awprot == 3'b000) \
   `TB_CHECK(dram_ar_line, dram_arvalid |-> dram_arlen == 8'd3 && dram_arsize == 3'd4 && \
       dram_arburst == 2'd1 && dram_araddr[5:0] == 6'd0 && dram_arcache == 4'b0011 && \

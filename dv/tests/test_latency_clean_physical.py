@@ -32,10 +32,10 @@ async def test_latency_clean_physical(dut):
     """The AXI ports keep the memory write queue busy with full-line writes
     whose responses come at the 40-cycle limit. Cluster 1 cleans a line
     that nothing holds dirty to physical storage, which queues a persist
-    token behind the writes, and cluster 2 reads the line once the clean has
-    been admitted. The token writes nothing to DRAM, the clean answers only
-    after the B of every write queued before it, and the read does not wait
-    for any of them. Only the clean's own bound includes Wp."""
+    token, and cluster 2 reads the line once the clean has been admitted.
+    The token writes nothing to DRAM and waits for no write of another
+    line, and the read does not wait for the clean. Only the clean's own
+    bound includes Wp."""
     env = await start(dut, regions=regions(), seed=55, watchdog=60_000)
     env.track_model = False
     checker = LatencyChecker(env)
@@ -56,6 +56,7 @@ async def test_latency_clean_physical(dut):
     for trial in range(TRIALS):
         line = shared_line(2200 + trial)
         written = len(env.dram.write_log)
+        responses = len(env.dram.response_log)
         clean = env.clusters[1].request(Req.CLEAN_PHYSICAL, line)
         cleaner = checker.clusters[1]
         await env.wait_until(lambda: clean.issue_cycle is not None, 100, "clean request sent")
@@ -70,15 +71,8 @@ async def test_latency_clean_physical(dut):
         if any(item[1] == line for item in env.dram.write_log[written:]):
             env.fail(f"trial {trial}: the clean of {line:#x}, with nothing dirty, wrote to DRAM")
 
-        # Writes whose data had reached DRAM before the clean was admitted
-        # were queued ahead of its token
-        older = [item for item in env.dram.write_log if item[0] < admitted]
-        await env.wait_until(lambda: len(env.dram.response_log) >= len(older), 300, "older write responses")
-        last = env.dram.response_log[len(older) - 1][0] if older else None
-        if last is not None and clean.end_cycle <= last:
-            env.fail(f"trial {trial}: the clean of {line:#x} answered in cycle {clean.end_cycle}, before the B "
-                     f"of an older write in cycle {last}")
-        ahead.append(len([cycle for cycle, _ in env.dram.response_log if admitted <= cycle < clean.end_cycle]))
+        ahead.append(len([cycle for cycle, _ in env.dram.response_log[responses:]
+                          if admitted <= cycle < clean.end_cycle]))
         waits.append(read.end_cycle - read.issue_cycle)
         env.clusters[2].silent_evict(line)
         await env.cycles(100)
@@ -88,7 +82,8 @@ async def test_latency_clean_physical(dut):
 
     service = line_terms(2, regions()[0], regions(), 0, write_data=False).service
     env.log.info(f"reads behind a clean to physical storage took {waits} cycles from request to last beat, "
-                 f"against S = {service} for the service alone, and the cleans waited for {ahead} write responses")
+                 f"against S = {service} for the service alone, and {ahead} write responses of other lines came while "
+                 "each clean waited")
     check_bounds(env, checker, (1, 2, 4, 5, 6, 7))
     await monitors.check_monitors()
     await final_image(env, sample=64, rng=env.rng)

@@ -1,6 +1,7 @@
 """Clean to physical storage behind queued writes: persist tokens and copies."""
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from lib.latency import WRITE_QUEUE_WAIT, LatencyChecker
 from lib.mem_queue import (
@@ -12,6 +13,10 @@ from lib.traffic import ClusterTraffic, IoTraffic
 from model.encodings import Err, Req, State, tagged_line
 
 OFFSETS = 12
+# A clean that enters a queue this full and answers before all of it has its
+# B has not waited for the queue. Under the slot budget this traffic keeps
+# about five lines queued, and memory_persist_id covers a deeper queue.
+BUSY_QUEUE = 4
 # Clusters that mostly take lines unique and write them back
 WRITERS = {
     State.I: [(Req.READ_UNIQUE, 100)],
@@ -136,47 +141,73 @@ async def test_mem_persist_behind_queue(dut):
     """Clusters 0, 2 and 3 write back lines of a region that fills no SLC way
     and the AXI ports write whole lines of another one, with every B late,
     so the write queue stays as full as the slot budget allows. Cluster 1
-    cleans lines that nothing holds dirty. Each clean waits for every write
-    queued ahead of it, within its own bound with Wp, and nobody else gets
-    Wp."""
+    cleans lines to physical storage, every other one right after cluster 2
+    stored to it, so half the cleans copy a dirty line on the persist write
+    ID and half queue a token. A clean waits only for the DRAM writes of its own
+    line: it answers within its own bound with Wp while writes queued ahead
+    of it are still without B, and when it answers DRAM holds the value that
+    cluster 2 stored. Nobody else gets Wp."""
     env = await start(dut, regions=queue_regions(), seed=313, watchdog=120_000)
     env.track_model = False
     env.dram.late_writes = True
+    port = dut.u_dut.u_core.u_mem_port
     checker = LatencyChecker(env)
     end = env.cycle + 6000
     writers = [ClusterTraffic(env, cluster, [no_fill_line(1200 + 64 * cluster + index) for index in range(24)],
                               3130 + cluster, workers=2, gap=(0, 2), choices=WRITERS) for cluster in (0, 2, 3)]
-    ports = [IoTraffic(env, port, [flood_line(64 * port + index) for index in range(32)], 3140 + port,
-                       workers=16, write_share=1.0) for port in range(4)]
+    ports = [IoTraffic(env, port_index, [flood_line(64 * port_index + index) for index in range(32)],
+                       3140 + port_index, workers=16, write_share=1.0) for port_index in range(4)]
     tasks = [cocotb.start_soon(item.run(end)) for item in writers + ports]
     await env.cycles(300)
 
-    ahead = []
-    cleans = []
+    # Queue occupancy when each clean's copy or token enters the queue
+    taken = []
+
+    async def watch_persists():
+        while env.cycle < end:
+            await RisingEdge(dut.clk_i)
+            if int(port.take_wr.value) and int(port.wr_persist.value):
+                taken.append((env.cycle, int(port.wq_count_q.value)))
+
+    watcher = cocotb.start_soon(watch_persists())
+    passed = []
     trial = 0
     while env.cycle < end - 400:
         line = no_fill_line(1100 + trial)
-        admitted_before = len(env.dram.response_log)
+        value = None
+        if trial % 2 == 0:
+            value = tagged_line(0x31, trial, line)
+            await env.clusters[2].run_request(Req.READ_UNIQUE, line, store=value)
+        before = len(taken)
         txn = await env.clusters[1].run_request(Req.CLEAN_PHYSICAL, line)
         expect_equal(env, f"clean {trial} error", txn.err, Err.OKAY)
-        # The token's B is followed by a few cycles to the pins, in which
-        # younger writes can have their B too
-        answered = [cycle for cycle, _ in env.dram.response_log[admitted_before:]
-                    if txn.issue_cycle <= cycle < txn.end_cycle - 4]
-        ahead.append(len(answered))
-        cleans.append(txn)
+        if len(taken) != before + 1:
+            env.fail(f"clean {trial} of {line:#x} left {len(taken) - before} records in the memory port")
+        push_cycle, queued = taken[before]
+        answered = len([cycle for cycle, _ in env.dram.response_log if push_cycle <= cycle < txn.end_cycle])
+        if answered < queued:
+            passed.append((queued, answered))
+        if value is not None and env.dram.line(line) != value:
+            logged = [(cycle, data == value) for cycle, written, data in env.dram.write_log if written == line]
+            env.fail(f"clean {trial} of {line:#x} (cycles {txn.issue_cycle} to {txn.end_cycle}) answered before "
+                     f"DRAM held the stored value, DRAM writes of the line (cycle, stored value): {logged}")
         trial += 1
         await env.cycles(env.rng.randint(0, 40))
     for task in tasks:
         await task
+    await watcher
 
     check_bounds(env, checker, (0, 1, 2, 3))
     worst = max(row.latency for row in checker.rows()
                 if row.requester == 1 and row.latency is not None and row.what.startswith("CLEAN_PHYSICAL"))
-    env.log.info(f"{len(cleans)} cleans with up to {max(ahead)} write responses while each waited, "
-                 f"worst latency {worst} against {checker.bound_of(1, no_fill_line(1100)) + WRITE_QUEUE_WAIT}")
-    if max(ahead) < 8:
-        env.fail(f"at most {max(ahead)} writes were answered while a clean waited, under the 8 the test needs")
+    env.log.info(f"queue occupancy when each clean entered the queue: {[item[1] for item in taken]}")
+    env.log.info(f"{trial} cleans, {len(passed)} of them answered before the B of every write queued ahead "
+                 f"(queued, answered: {passed[:8]}), worst latency {worst} against "
+                 f"{checker.bound_of(1, no_fill_line(1100)) + WRITE_QUEUE_WAIT}")
+    busy = [item for item in passed if item[0] >= BUSY_QUEUE]
+    if len(busy) < 3:
+        env.fail(f"only {len(busy)} cleans met a queue of {BUSY_QUEUE} lines or more and passed it, under "
+                 "the 3 the test needs")
     await final_image(env, sample=96, rng=env.rng)
 
 

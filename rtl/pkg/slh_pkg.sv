@@ -255,6 +255,7 @@ package slh_pkg;
   localparam int unsigned AxiUserWidth = 1;
   localparam int unsigned DramIdWidth = EntryIdWidth;
   localparam logic [DramIdWidth-1:0] DramWriteId = '0;
+  localparam logic [DramIdWidth-1:0] DramPersistId = DramIdWidth'(1);
 
   typedef enum logic [1:0] {
     AxiBurstFixed = 2'd0,
@@ -482,13 +483,15 @@ package slh_pkg;
   // every tracker entry and four in the victim path from the last cycle with
   // no line waiting for its AW, two for the slot in progress, one for the AW
   // behind, and 11 lines between AW and B, so 64 lines never refuse one.
-  localparam int unsigned MemWriteMaxLines = 2 * NumEntries + 4 + 2 + 1 + 11;
   localparam int unsigned MemWriteDepth = 64;
 
-  // Longest wait of a clean to physical storage for the writes queued ahead
-  // of it: their W beats, the last B, its own completion and those of the
-  // other cleans ahead
-  localparam int unsigned MemPersistWaitCycles = 4 * MemWriteMaxLines + 40 + 1 + 11;
+  // Longest wait of a clean to physical storage for its DRAM write, from its
+  // copy or token entering the queue: the B of the youngest write of its line
+  // already sent (its AW within 3 cycles, B within 40, and a cycle to see
+  // it), then at most 11 other lane writes and the two buffered lines ahead
+  // of its own on W with 6 cycles of fetch and AW, its own B, its completion
+  // and those of the other cleans ahead
+  localparam int unsigned MemPersistWaitCycles = (3 + 40 + 1) + (4 * (11 + 1) + 6) + 40 + 1 + 11;
 
   // Tracker to memory port
   typedef struct packed {

@@ -27,9 +27,9 @@ class Terms:
     # Two victim read stages and four victim buffer slots ahead of a
     # tracker write of the same line
     victim_path: int = 6
-    # Wp, the wait of a clean to physical storage for the writes queued
-    # ahead of its copy or token, in its own requester's bound
-    write_queue_wait: int = 252
+    # Wp, the wait of a clean to physical storage for the DRAM writes of its
+    # own line, in its own requester's bound
+    write_queue_wait: int = 150
 
 
 TERMS = Terms()

@@ -30,9 +30,11 @@ class Write:
     line: int
     valid_since: int
     accepted: int
+    ident: int = 0
     beats: list = field(default_factory=list)
     due: int = None
     resp: AxiResp = AxiResp.OKAY
+    data: bytes = None
 
 
 class Pins:
@@ -106,6 +108,7 @@ class DramModel:
         self.bursts = []
         self.first_beat = None
         self.responses = []
+        self.b_current = None
         self.w_since = None
         self.ready = {"arready": 0, "awready": 0, "wready": 0}
         self.checker.reset()
@@ -151,7 +154,7 @@ class DramModel:
             address = pins.read("awaddr")
             if address % LINE_BYTES:
                 self.fail(f"write to unaligned address {address:#x}")
-            self.addresses.append(Write(line_of(address), self.aw_since, last))
+            self.addresses.append(Write(line_of(address), self.aw_since, last, pins.read("awid")))
             self.aw_since = None
             self.pair()
 
@@ -171,8 +174,15 @@ class DramModel:
                 # the home holding RREADY low delays every read behind this one too
                 self.stall_cycles += 1
 
-        if self.responses and self.pins.last.get("bvalid") and bready:
-            write = self.responses.pop(0)
+        if self.b_current is not None and self.pins.last.get("bvalid") and bready:
+            write = self.b_current
+            self.responses.remove(write)
+            self.b_current = None
+            # A write takes effect at its response, so writes of different IDs
+            # may land in either order
+            if write.resp == AxiResp.OKAY:
+                self.memory[write.line] = write.data
+            self.write_log.append((last, write.line, write.data))
             self.response_log.append((last, write.line))
             latency = last - write.valid_since
             self.max_write_latency = max(self.max_write_latency, latency)
@@ -248,10 +258,8 @@ class DramModel:
                     old[16 * beat + byte] = chunk[byte]
         if write.line in self.write_errors:
             write.resp = AxiResp.SLVERR
-        else:
-            self.memory[write.line] = bytes(old)
+        write.data = bytes(old)
         self.writes_by_line[write.line] = self.writes_by_line.get(write.line, 0) + 1
-        self.write_log.append((cycle, write.line, bytes(old)))
         latest = write.valid_since + self.write_limit - 1 - len(self.responses)
         write.due = self.rng.randint(cycle + 1, max(cycle + 1, latest))
         if self.slowest or self.late_writes:
@@ -310,10 +318,20 @@ class DramModel:
         else:
             pins.write("rvalid", 0)
 
-        if self.responses and self.responses[0].due <= cycle:
+        # Responses keep their order within an ID. Across IDs the one due first
+        # goes first, and a tie goes either way.
+        if self.b_current is None:
+            heads = {}
+            for write in self.responses:
+                heads.setdefault(write.ident, write)
+            due = [write for write in heads.values() if write.due <= cycle]
+            if due:
+                first = min(write.due for write in due)
+                self.b_current = self.rng.choice([write for write in due if write.due == first])
+        if self.b_current is not None:
             pins.write("bvalid", 1)
-            pins.write("bid", 0)
-            pins.write("bresp", int(self.responses[0].resp))
+            pins.write("bid", self.b_current.ident)
+            pins.write("bresp", int(self.b_current.resp))
         else:
             pins.write("bvalid", 0)
 
@@ -354,7 +372,7 @@ class DramChecker:
         reading = {line for line, _ in self.reads.values()}
         if self.ar_waiting is not None:
             reading.add(self.ar_waiting[0])
-        writing = {line: since for line, since in self.writes}
+        writing = {line: since for line, since, _ in self.writes}
         if self.aw_waiting is not None:
             writing[self.aw_waiting[0]] = self.aw_waiting[1]
 
@@ -370,6 +388,11 @@ class DramChecker:
         if awvalid and self.aw_waiting is None:
             if aw_line in reading:
                 self.overlaps += 1
+            ident = pins.read("awid")
+            crossing = [since for line, since, other in self.writes if line == aw_line and other != ident]
+            if crossing:
+                self.fail(last, f"write of {aw_line:#x} on AWID {ident} offered while a write of the line "
+                                f"on the other ID, offered in cycle {crossing[0]}, is outstanding")
             if self.bursts_owed > 1:
                 self.fail(last, f"write of {aw_line:#x} offered while {self.bursts_owed} AWs wait for the end "
                                 f"of their W bursts")
@@ -400,11 +423,16 @@ class DramChecker:
             since = last if self.aw_waiting is None else self.aw_waiting[1]
             if self.dram.ready["awready"]:
                 self.bursts_owed += 1
-                self.writes.append((aw_line, since))
+                self.writes.append((aw_line, since, pins.read("awid")))
                 self.aw_waiting = None
             else:
                 self.aw_waiting = (aw_line, since)
         if pins.last.get("rvalid") and rready and pins.last.get("rlast"):
             self.reads.pop(pins.last.get("rid"), None)
-        if pins.last.get("bvalid") and bready and self.writes:
-            self.writes.pop(0)
+        if pins.last.get("bvalid") and bready:
+            ident = pins.last.get("bid")
+            oldest = next((item for item in self.writes if item[2] == ident), None)
+            if oldest is None:
+                self.fail(last, f"write response on BID {ident} with no write of that ID outstanding")
+            else:
+                self.writes.remove(oldest)

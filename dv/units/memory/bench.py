@@ -101,6 +101,8 @@ class MemoryBench:
         self.slc_expected = deque()
         self.reads = {}
         self.persists = []
+        self.aw_sent = []
+        self.w_count = 0
         self.w_burst = []
         self.previous = {}
         self.drained_last = Counter()
@@ -159,6 +161,8 @@ class MemoryBench:
         self.slc_expected.clear()
         self.reads.clear()
         self.persists = []
+        self.aw_sent = []
+        self.w_count = 0
         self.w_burst = []
         self.previous = {}
         self.drained_last = Counter()
@@ -222,7 +226,7 @@ class MemoryBench:
         return (not self.slc_queue and self.slc_item is None and not self.wr_queue
                 and self.wr_item is None and not self.rd_queue and self.rd_item is None
                 and not self.slc_expected and not self.reads and not self.victims.entries
-                and all(w.b_cycle is not None for w in self.memory.writes)
+                and all(w.b_cycle is not None or w.dropped for w in self.memory.writes)
                 and all(p.done is not None for p in self.persists))
 
     async def drain(self, limit=4000):
@@ -392,7 +396,9 @@ class MemoryBench:
         if s["write_error"]:
             self.error_event("write", self.get("write_error_line"), self.write_errors)
 
-        occupancy = len(self.memory.outstanding())
+        # Writes that a newer one of their line may have dropped are not counted
+        occupancy = len([w for w in self.memory.outstanding()
+                         if w.aw_cycle is not None or not self.droppable(w)])
         if occupancy > self.write_depth:
             raise CheckFailure(c, "writes into the memory port",
                                f"at most {self.write_depth} lines queued until their B",
@@ -522,6 +528,8 @@ class MemoryBench:
                                f"{write.source} write queued while the older one is still "
                                "in the victim buffer")
         self.memory.enter_queue(write, self.cycle)
+        # A persist write goes on its own write ID, and so does every later write
+        # of its line while a write of that lane has no B
         # A read still open when a newer line of it enters the queue has lost its
         # line, and the tracker drops its data
         for read in self.reads.values():
@@ -553,7 +561,8 @@ class MemoryBench:
             raise CheckFailure(c, f"{older[0].describe()}, then a persist token of its line",
                                "the token taken after the write enters the queue",
                                "token taken while the write is still in the victim path")
-        ahead = [w for w in self.memory.queue if w.b_cycle is None]
+        ahead = [w for w in self.memory.by_line.get(request.line, [])
+                 if w.queued is not None and w.b_cycle is None and not w.dropped]
         token = Persist(request.entry, request.line, c, ahead, None)
         request.record = token
         self.persists.append(token)
@@ -610,21 +619,45 @@ class MemoryBench:
             read.r_beats += 1
 
     def dram_aw(self, s, line):
+        """AW carries the line of a queued write. Which one is settled by the W burst,
+        because a write not yet sent may be dropped for a newer one of its line."""
         c = self.cycle
-        write = self.memory.next_issue(self.memory.aw_index, lambda w: w.line == line)
-        if write is None:
-            order = [f"{w.line:#x}" for w in self.memory.queue if w.issued is None][:3]
-            raise CheckFailure(c, f"write queue in order {order}",
-                               "AW for the oldest queued write not yet issued",
+        ident = s["aw_id"]
+        fields = (s["aw_len"], s["aw_size"], s["aw_burst"], s["aw_addr"] & 63)
+        if fields != (3, 4, 1, 0) or ident not in (0, 1):
+            raise CheckFailure(c, f"AW for line {line:#x}", "AWID 0 or 1, AWLEN 3, AWSIZE 4, "
+                               "INCR, aligned", f"AWID {ident}, AWLEN {fields[0]}, AWSIZE "
+                               f"{fields[1]}, AWBURST {fields[2]}, offset {fields[3]}")
+        waiting = [w for w in self.memory.by_line.get(line, [])
+                   if w.queued is not None and w.aw_cycle is None and not w.dropped]
+        if not waiting:
+            raise CheckFailure(c, "queued writes not yet sent", f"an AW only for one of them",
                                f"AW for line {line:#x}")
-        fields = (s["aw_id"], s["aw_len"], s["aw_size"], s["aw_burst"], s["aw_addr"] & 63)
-        if fields != (0, 3, 4, 1, 0):
-            raise CheckFailure(c, write.describe(), "AWID 0, AWLEN 3, AWSIZE 4, INCR, aligned",
-                               f"AWID {fields[0]}, AWLEN {fields[1]}, AWSIZE {fields[2]}, "
-                               f"AWBURST {fields[3]}, offset {fields[4]}")
-        self.memory.aw_index += 1
-        write.aw_cycle = c
-        self.trace(line, f"AW for write #{write.number}")
+        # Per line DRAM applies writes in queue order, so a write never starts on
+        # one ID while a write of its line is at DRAM on the other
+        other = [w for w in self.memory.by_line[line]
+                 if w.aw_cycle is not None and w.b_cycle is None and w.ident != ident]
+        if other:
+            raise CheckFailure(c, other[0].describe() + f" at DRAM on AWID {other[0].ident}",
+                               "no write of the line on the other ID until its B",
+                               f"AW for line {line:#x} on AWID {ident}")
+        self.aw_sent.append((line, ident, c))
+        self.trace(line, f"AW on AWID {ident}")
+
+    def droppable(self, write):
+        """A write not yet sent may be dropped for a clean to physical storage of its
+        line taken after it: a persist write takes its place, and a token hands the
+        line to the youngest write not yet sent, which the bench cannot see."""
+        return any(p.line == write.line and p.cycle >= write.queued for p in self.persists)
+
+    def drop(self, write):
+        if not self.droppable(write):
+            raise CheckFailure(self.cycle, write.describe(),
+                               "its W burst, as no newer write of its line may drop it",
+                               "a newer write of the line sent first")
+        write.dropped = True
+        self.stats["writes_dropped"] += 1
+        self.trace(write.line, f"write #{write.number} dropped for a newer one")
 
     def dram_w(self, s, data, strb, last):
         self.w_burst.append((data, strb, last, s["w_unknown"]))
@@ -642,28 +675,56 @@ class MemoryBench:
                     return False
             return True
 
-        write = self.memory.next_issue(self.memory.w_index, matches)
-        if write is None:
-            index = self.memory.w_index
-            order = self.memory.issue_order
-            wanted = order[index] if index < len(order) else next(
-                (w for w in self.memory.queue if w.issued is None), None)
-            wanted_text = (f"{wanted.describe()} data {short(wanted.data)}" if wanted
-                           else "no write queued")
+        line, ident, aw_cycle = self.aw_sent[self.w_count]
+        self.w_count += 1
+        waiting = [w for w in self.memory.by_line[line]
+                   if w.queued is not None and w.aw_cycle is None and not w.dropped]
+        # On AWID 0 the writes of a line go out in queue order. On AWID 1 the one
+        # sent is the newest of its line at the last clean of the line before the
+        # AW, because it dropped every older one not yet sent. Victims of one line
+        # can carry the same known bytes, so the data alone does not tell them apart.
+        if ident == 0:
+            chosen = waiting[0] if waiting and matches(waiting[0]) else None
+        else:
+            cleans = [p.cycle for p in self.persists if p.line == line and p.cycle < aw_cycle]
+            last_clean = max(cleans) if cleans else -1
+            chosen = next((w for w in reversed(waiting)
+                           if w.queued <= last_clean and matches(w)), None)
+        if chosen is None:
+            wanted = waiting[0]
             seen = "; ".join(f"beat {b}: data {short(d, 128)} strb {st:04x} last {la}"
                              for b, (d, st, la, _) in enumerate(burst))
-            raise CheckFailure(self.cycle, "W burst of the next queued write",
-                               wanted_text, seen)
-        self.memory.w_index += 1
+            raise CheckFailure(self.cycle, f"W burst behind the AW of line {line:#x}",
+                               f"{wanted.describe()} data {short(wanted.data)}", seen)
+        for older in waiting:
+            if older is chosen:
+                break
+            self.drop(older)
+        if ident != 1 and chosen.kind == KIND_PERSIST:
+            raise CheckFailure(self.cycle, chosen.describe(), "AWID 1, the persist write ID",
+                               f"AWID {ident}")
+        chosen.aw_cycle = aw_cycle
+        chosen.ident = ident
+        chosen.issued = len(self.memory.issue_order)
+        self.memory.issue_order.append(chosen)
+        self.trace(line, f"W for write #{chosen.number} on AWID {ident}")
 
-    def dram_b(self, s, line, error):
-        order = self.memory.issue_order
-        write = order[self.memory.b_index]
+    def dram_b(self, s, line, error, ident):
+        write = next((w for w in self.memory.issue_order
+                      if w.ident == ident and w.b_cycle is None), None)
+        if write is None or write.line != line:
+            raise CheckFailure(self.cycle, f"B on AWID {ident}",
+                               "B for the oldest write of that ID at DRAM",
+                               f"B for line {line:#x}")
         write.b_cycle = self.cycle
         write.b_error = error
         write.done = self.cycle
+        # An older write of the line still unsent can no longer go out
+        for older in self.memory.by_line[line]:
+            if older.number < write.number and older.aw_cycle is None and not older.dropped \
+                    and older.queued is not None:
+                self.drop(older)
         self.trace(line, f"B for write #{write.number}" + (" SLVERR" if error else ""))
-        self.memory.b_index += 1
         if error:
             self.write_errors.append([line, False])
         self.stats["write_b_errors" if error else "write_b"] += 1
@@ -678,11 +739,11 @@ class MemoryBench:
             raise CheckFailure(c, "no clean to physical storage open", "wr_done_valid low",
                                f"wr_done entry {seen[0]} line {seen[1]:#x}")
         record = pending[0]
-        if any(w.b_cycle is None for w in record.ahead):
-            raise CheckFailure(c, record.describe(), "wr_done after the B of every write ahead",
-                               f"wr_done with {sum(w.b_cycle is None for w in record.ahead)} "
-                               "writes still without B")
-        error = record.error()
+        target = record.target(self.memory)
+        if target is not None and target.b_cycle is None:
+            raise CheckFailure(c, record.describe(), f"wr_done after the B of {target.describe()}",
+                               "wr_done before it")
+        error = record.error(self.memory)
         wanted = (record.entry, record.line)
         err_ok = (seen[2] != ERR_OKAY) if error else (seen[2] == ERR_OKAY)
         if seen[:2] != wanted or not err_ok:
@@ -701,7 +762,8 @@ class MemoryBench:
         before it, whichever is latest."""
         index = self.persists.index(record)
         before = self.persists[index - 1].done if index else None
-        due = max([record.cycle + 1] + [w.b_cycle + 1 for w in record.ahead]
+        target = record.target(self.memory)
+        due = max([record.cycle + 1] + ([target.b_cycle + 1] if target is not None else [])
                   + ([before + 1] if before is not None else []))
         if record.done != due:
             raise CheckFailure(record.done, record.describe(), f"wr_done in cycle {due}",
@@ -866,8 +928,9 @@ class MemoryBench:
 
 @dataclass
 class Persist:
-    """A clean to physical storage: a token, or a persist write that is its own last
-    write ahead."""
+    """A clean to physical storage: a persist write, or a token behind the writes of
+    its line not yet answered by B (ahead). Either completes after the B of its last
+    write, or of the newer write of the line that took that one's place."""
     entry: int
     line: int
     cycle: int
@@ -875,10 +938,17 @@ class Persist:
     write: Write = None
     done: int = None
 
-    def error(self):
+    def target(self, memory):
+        last = self.write if self.write is not None else (self.ahead[-1] if self.ahead else None)
+        return memory.replacement(last) if last is not None else None
+
+    def error(self, memory):
+        target = self.target(memory)
         if self.write is not None:
-            return self.write.b_error
-        return any(w.b_error for w in self.ahead if w.line == self.line)
+            return target.b_error
+        return any(w.b_error for w in memory.by_line.get(self.line, [])
+                   if w.b_cycle is not None and w.b_cycle >= self.cycle
+                   and (target is None or w.number <= target.number))
 
     def describe(self):
         what = "persist write" if self.write is not None else "persist token"

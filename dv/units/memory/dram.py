@@ -42,7 +42,9 @@ class WriteBurst:
     line: int
     first_valid: int
     accepted: int
+    ident: int = 0
     beats: list = field(default_factory=list)
+    data: int = None
     due: int = None
     error: bool = False
 
@@ -66,7 +68,7 @@ class DramModel:
         self.aw_first = None
         self.aw_queue = deque()
         self.w_beats = deque()
-        self.b_queue = deque()
+        self.b_queue = []
         self.b_hold = None
         self.write_lines = {}
 
@@ -106,13 +108,19 @@ class DramModel:
                        r_resp=RESP_SLVERR if burst.error else RESP_OKAY,
                        r_last=int(burst.beat == BEATS - 1))
 
-        if self.b_hold is None and self.b_queue and self.b_queue[0].due <= cycle \
-                and self.chance(config.b_valid):
-            self.b_hold = self.b_queue[0]
+        if self.b_hold is None and self.chance(config.b_valid):
+            # Responses keep their order within a write ID only
+            heads = {}
+            for burst in self.b_queue:
+                heads.setdefault(burst.ident, burst)
+            due = [burst for burst in heads.values() if burst.due <= cycle]
+            if due:
+                self.b_hold = self.rng.choice(due)
         if self.b_hold is None:
             out.update(b_valid=0, b_id=0, b_resp=0)
         else:
-            out.update(b_valid=1, b_id=0, b_resp=RESP_SLVERR if self.b_hold.error else RESP_OKAY)
+            out.update(b_valid=1, b_id=self.b_hold.ident,
+                       b_resp=RESP_SLVERR if self.b_hold.error else RESP_OKAY)
         return out
 
     def pick_read(self, cycle):
@@ -140,12 +148,14 @@ class DramModel:
 
         events = []
         if s["b_valid"] and s["b_ready"]:
-            burst = self.b_queue.popleft()
+            burst = self.b_hold
+            self.b_queue.remove(burst)
             self.b_hold = None
             self.write_lines[burst.line].remove(burst.accepted)
+            self.memory[burst.line] = burst.data
             self.writes_done += 1
             self.write_latency_max = max(self.write_latency_max, cycle - burst.first_valid)
-            events.append(("b", burst.line, burst.error))
+            events.append(("b", burst.line, burst.error, burst.ident))
         if s["r_valid"] and s["r_ready"]:
             events.append(self.send_beat(cycle))
         if s["ar_valid"] and s["ar_ready"]:
@@ -190,22 +200,24 @@ class DramModel:
         # A write may pass a read of its line still at DRAM, whose data the
         # home drops, so its order against that read is free
         line = s["aw_addr"] >> 6
-        self.aw_queue.append(WriteBurst(line, self.aw_first, cycle))
+        self.aw_queue.append(WriteBurst(line, self.aw_first, cycle, s["aw_id"]))
         self.write_lines.setdefault(line, []).append(cycle)
         self.aw_first = None
         self.complete_writes(cycle)
         return ("aw", line)
 
     def complete_writes(self, cycle):
-        """Apply a write once its address and all four beats are in."""
+        """A write takes effect at its B, so writes on different IDs may land in
+        either order."""
         while self.aw_queue and len(self.w_beats) >= BEATS:
             burst = self.aw_queue.popleft()
-            data = self.line(burst.line)
+            data = 0
+            strobes = 0
             for beat in range(BEATS):
                 beat_data, strb = self.w_beats.popleft()
-                shift = 128 * beat
-                data = merge(data, beat_data << shift, strb << (16 * beat))
-            self.memory[burst.line] = data
+                data |= beat_data << (128 * beat)
+                strobes |= strb << (16 * beat)
+            burst.data = merge(self.line(burst.line), data, strobes)
             target = burst.first_valid + self.latency()
             burst.due = max(cycle + 1, target)
             burst.error = self.rng.random() < self.config.write_errors

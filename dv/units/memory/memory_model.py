@@ -114,6 +114,8 @@ class Write:
     done: int = None
     aw_cycle: int = None
     request: object = None
+    ident: int = None
+    dropped: bool = False
 
     @property
     def full(self):
@@ -174,7 +176,7 @@ class MemoryModel:
 
     def read(self, entry, line, cycle):
         image, known = self.line_image(line)
-        pending = [w for w in self.by_line.get(line, []) if w.b_cycle is None]
+        pending = [w for w in self.by_line.get(line, []) if w.b_cycle is None and not w.dropped]
         return Read(entry, line, cycle, image, known, pending[-1] if pending else None)
 
     def enter_queue(self, write, cycle):
@@ -203,7 +205,15 @@ class MemoryModel:
         return None
 
     def outstanding(self):
-        return [w for w in self.queue if w.b_cycle is None]
+        return [w for w in self.queue if w.b_cycle is None and not w.dropped]
+
+    def replacement(self, write):
+        """The write that carries a dropped write's line to DRAM: the first write of
+        its line from it on, in queue order, that was not dropped."""
+        for later in self.by_line[write.line]:
+            if later.number >= write.number and later.queued is not None and not later.dropped:
+                return later
+        return None
 
 
 class VictimBuffer:

@@ -16,20 +16,26 @@ def beats_of(record):
     return data
 
 
-async def lost_read(bench, entry, line, gap, hold):
+async def lost_read(bench, entry, line, gap, order):
     """Entry reads line at DRAM, the line is written gap cycles after the AR, and
     two later reads of the line follow: one while the write is queued, one after
-    its B. With hold, DRAM takes the write only after the first read is done.
-    Returns the old and new line, the records of the three reads and the write."""
+    its B. With order "old" DRAM takes the write only after the first read is
+    done, with "new" it sends no read data until the write's B, and otherwise it
+    answers as it likes. Returns the old and new line, the records of the three
+    reads and the write."""
     old = bench.dram.line(line)
     first = read(bench, entry, line)
     await bench.until(lambda: first.record is not None and first.record.ar_cycle is not None,
                       100, "AR of the first read")
     await bench.cycles(gap)
-    hold_writes(bench, hold)
+    hold_writes(bench, order == "old")
     write = tracker_write(bench, line)
     await bench.until(lambda: write.accepted is not None, 50, "the newer write")
     queued = read(bench, (entry + 1) % 16, line, at=bench.cycle + 1)
+    if order == "new":
+        bench.dram.config.r_valid = 0.0
+        await bench.until(lambda: write.record.b_cycle is not None, 200, "B of the newer write")
+        bench.dram.config.r_valid = 1.0
     lost = await done(bench, first, "the first read")
     hold_writes(bench, False)
     after_queue = await done(bench, queued, "the read of the queued line")
@@ -49,15 +55,16 @@ async def write_passes_open_read(dut):
     await bench.start()
 
     seen = {"old": 0, "new": 0}
-    trials = [(gap, False) for gap in (0, 1, 2, 4, 8, 16)] + [(gap, True) for gap in (0, 4)]
-    for trial, (gap, hold) in enumerate(trials):
+    trials = [(gap, None) for gap in (0, 1, 2, 4, 8, 16)]
+    trials += [(gap, order) for gap in (0, 4) for order in ("old", "new")]
+    for trial, (gap, order) in enumerate(trials):
         line = LINE + trial
-        old, new, lost, after_queue, after_b, write = await lost_read(bench, 3, line, gap, hold)
+        old, new, lost, after_queue, after_b, write = await lost_read(bench, 3, line, gap, order)
 
         assert lost.stale, f"gap {gap}: the first read was not marked as having lost its line"
         assert lost.from_queue == [0] * BEATS, f"gap {gap}: the lost read got a queue line"
         assert lost.ar_cycle is not None and len(lost.beats) == BEATS
-        if not hold:
+        if order != "old":
             assert write.aw_cycle is not None and write.aw_cycle < lost.done, \
                 f"gap {gap}: the write waited for the open read (AW {write.aw_cycle}, " \
                 f"read done {lost.done})"

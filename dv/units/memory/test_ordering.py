@@ -114,7 +114,7 @@ async def persist_token_behind_writes(dut):
     await done(bench, failed, "token behind a failing write of its line")
     await done(bench, clean, "token behind a failing write of another line")
     config.write_errors = 0.0
-    assert failed.record.error() and not clean.record.error()
+    assert failed.record.error(bench.memory) and not clean.record.error(bench.memory)
     await bench.drain()
 
     # Persist write completes at its own B, after the one ahead
