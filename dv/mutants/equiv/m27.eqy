@@ -1,13 +1,13 @@
 [options]
 
 [gold]
-read_slang -DSYNTHESIS -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_fifo.sv rtl/common/slh_ram_sp.sv rtl/common/slh_rr_arb.sv rtl/common/slh_class_arb.sv rtl/core/slh_mem_persist.sv rtl/core/slh_mem_reads.sv rtl/core/slh_mem_port.sv dv/mutants/equiv/m27_mem_port.sv --top m27_mem_port -G Mutant=0 -G WriteDepth=2 -G VictimDepth=1
+read_slang -DSYNTHESIS -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_fifo.sv rtl/common/slh_ram_sp.sv rtl/common/slh_ram_2p.sv rtl/common/slh_rr_arb.sv rtl/common/slh_class_arb.sv rtl/core/slh_mem_persist.sv rtl/core/slh_mem_reads.sv rtl/core/slh_mem_port.sv dv/mutants/equiv/m27_mem_port.sv --top m27_mem_port -G Mutant=0 -G WriteDepth=2 -G VictimDepth=1
 prep -top m27_mem_port
 memory_map
 opt_clean
 
 [gate]
-read_slang -DSYNTHESIS -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_fifo.sv rtl/common/slh_ram_sp.sv rtl/common/slh_rr_arb.sv rtl/common/slh_class_arb.sv rtl/core/slh_mem_persist.sv rtl/core/slh_mem_reads.sv rtl/core/slh_mem_port.sv dv/mutants/equiv/m27_mem_port.sv --top m27_mem_port -G Mutant=1 -G WriteDepth=2 -G VictimDepth=1
+read_slang -DSYNTHESIS -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_fifo.sv rtl/common/slh_ram_sp.sv rtl/common/slh_ram_2p.sv rtl/common/slh_rr_arb.sv rtl/common/slh_class_arb.sv rtl/core/slh_mem_persist.sv rtl/core/slh_mem_reads.sv rtl/core/slh_mem_port.sv dv/mutants/equiv/m27_mem_port.sv --top m27_mem_port -G Mutant=1 -G WriteDepth=2 -G VictimDepth=1
 prep -top m27_mem_port
 memory_map
 opt_clean

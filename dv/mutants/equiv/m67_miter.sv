@@ -26,6 +26,8 @@ module m67_miter
     input logic                   write_push_line_i,
     input logic                   write_push_slot_i,
 
+    input logic serve_ready_i,
+
     input logic      dram_ar_ready_i,
     input logic      dram_r_valid_i,
     input logic      dram_r_id_i,
@@ -33,11 +35,9 @@ module m67_miter
     input logic      dram_r_last_i
 );
 
-  // Lines and entries narrowed to one bit, and every queue slot holding its
-  // own number as data, so a served line names its slot
+  // Lines and entries narrowed to one bit
   mem_read_t                    rd;
   line_addr_t [ WriteDepth-1:0] wq_line;
-  line_t      [ WriteDepth-1:0] wq_data;
   line_addr_t [VictimDepth+1:0] victim_line;
   dram_r_t                      dram_r;
 
@@ -49,7 +49,6 @@ module m67_miter
     };
     for (int s = 0; s < WriteDepth; s++) begin
       wq_line[s] = line_addr_t'(wq_line_i[s]);
-      wq_data[s] = line_t'(s + 1);
     end
     for (int v = 0; v < VictimDepth + 2; v++) begin
       victim_line[v] = line_addr_t'(victim_line_i[v]);
@@ -57,29 +56,31 @@ module m67_miter
     dram_r = '{id: 4'(dram_r_id_i), data: '0, resp: dram_r_resp_i, last: dram_r_last_i};
   end
 
-  logic                             gold_rd_data_valid;
-  mem_read_data_t                   gold_rd_data;
-  logic                             gold_queue_line_valid;
-  mem_queue_line_t                  gold_queue_line;
-  logic            [WriteDepth-1:0] gold_slot_held;
-  logic                             gold_ar_valid;
-  dram_ax_t                         gold_ar;
-  logic                             gold_r_ready;
-  logic                             gold_read_error;
-  line_addr_t                       gold_read_error_line;
-  axi_resp_e                        gold_read_error_resp;
+  logic                            gold_rd_data_valid;
+  mem_read_data_t                  gold_rd_data;
+  logic                            gold_serve_valid;
+  entry_t                          gold_serve_entry;
+  logic                            gold_serve_slot;
+  logic           [WriteDepth-1:0] gold_slot_held;
+  logic                            gold_ar_valid;
+  dram_ax_t                        gold_ar;
+  logic                            gold_r_ready;
+  logic                            gold_read_error;
+  line_addr_t                      gold_read_error_line;
+  axi_resp_e                       gold_read_error_resp;
 
-  logic                             gate_rd_data_valid;
-  mem_read_data_t                   gate_rd_data;
-  logic                             gate_queue_line_valid;
-  mem_queue_line_t                  gate_queue_line;
-  logic            [WriteDepth-1:0] gate_slot_held;
-  logic                             gate_ar_valid;
-  dram_ax_t                         gate_ar;
-  logic                             gate_r_ready;
-  logic                             gate_read_error;
-  line_addr_t                       gate_read_error_line;
-  axi_resp_e                        gate_read_error_resp;
+  logic                            gate_rd_data_valid;
+  mem_read_data_t                  gate_rd_data;
+  logic                            gate_serve_valid;
+  entry_t                          gate_serve_entry;
+  logic                            gate_serve_slot;
+  logic           [WriteDepth-1:0] gate_slot_held;
+  logic                            gate_ar_valid;
+  dram_ax_t                        gate_ar;
+  logic                            gate_r_ready;
+  logic                            gate_read_error;
+  line_addr_t                      gate_read_error_line;
+  axi_resp_e                       gate_read_error_resp;
 
   // Both are read as black boxes here and swapped for the two copies later
   slh_mem_reads u_gold (
@@ -90,11 +91,12 @@ module m67_miter
       .rd_i               (rd),
       .rd_data_valid_o    (gold_rd_data_valid),
       .rd_data_o          (gold_rd_data),
-      .queue_line_valid_o (gold_queue_line_valid),
-      .queue_line_o       (gold_queue_line),
+      .serve_valid_o      (gold_serve_valid),
+      .serve_ready_i      (serve_ready_i),
+      .serve_entry_o      (gold_serve_entry),
+      .serve_slot_o       (gold_serve_slot),
       .wq_valid_i         (wq_valid_i),
       .wq_line_i          (wq_line),
-      .wq_data_i          (wq_data),
       .wq_head_i          (wq_head_i),
       .victim_line_valid_i(victim_line_valid_i),
       .victim_line_i      (victim_line),
@@ -124,11 +126,12 @@ module m67_miter
       .rd_i               (rd),
       .rd_data_valid_o    (gate_rd_data_valid),
       .rd_data_o          (gate_rd_data),
-      .queue_line_valid_o (gate_queue_line_valid),
-      .queue_line_o       (gate_queue_line),
+      .serve_valid_o      (gate_serve_valid),
+      .serve_ready_i      (serve_ready_i),
+      .serve_entry_o      (gate_serve_entry),
+      .serve_slot_o       (gate_serve_slot),
       .wq_valid_i         (wq_valid_i),
       .wq_line_i          (wq_line),
-      .wq_data_i          (wq_data),
       .wq_head_i          (wq_head_i),
       .victim_line_valid_i(victim_line_valid_i),
       .victim_line_i      (victim_line),
@@ -161,17 +164,19 @@ module m67_miter
     if (first_q) assume (!rst_ni);
   end
 
-  // Same outputs. Payloads are compared while their valid is high, because
-  // the queue line register loads in every cycle and is read only then.
+  // Same outputs. Payloads are compared while their valid is high.
   always_comb begin
     assert (gold_rd_data_valid == gate_rd_data_valid);
-    assert (gold_queue_line_valid == gate_queue_line_valid);
+    assert (gold_serve_valid == gate_serve_valid);
     assert (gold_slot_held == gate_slot_held);
     assert (gold_ar_valid == gate_ar_valid);
     assert (gold_r_ready == gate_r_ready);
     assert (gold_read_error == gate_read_error);
     if (gold_rd_data_valid) assert (gold_rd_data == gate_rd_data);
-    if (gold_queue_line_valid) assert (gold_queue_line == gate_queue_line);
+    if (gold_serve_valid) begin
+      assert (gold_serve_entry == gate_serve_entry);
+      assert (gold_serve_slot == gate_serve_slot);
+    end
     if (gold_ar_valid) assert (gold_ar == gate_ar);
     if (gold_read_error) begin
       assert (gold_read_error_line == gate_read_error_line);
@@ -182,9 +187,9 @@ module m67_miter
   // Reached under the reset assumption
   always_comb begin
     if (!first_q) begin
-      cover (gold_queue_line_valid);
+      cover (gold_serve_valid && serve_ready_i);
       cover (gold_ar_valid && dram_ar_ready_i);
-      cover (gold_queue_line_valid && (gold_slot_held != '0));
+      cover (gold_serve_valid && serve_ready_i && (gold_slot_held != '0));
     end
   end
 
