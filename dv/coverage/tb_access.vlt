@@ -10,6 +10,8 @@ public_flat_rw -module "slh_mem_port" -var "wq_count_q"
 public_flat_rw -module "slh_mem_port" -var "push_wr"
 public_flat_rw -module "slh_mem_port" -var "push_victim"
 public_flat_rw -module "slh_mem_port" -var "armed_q"
+public_flat_rw -module "slh_mem_port" -var "take_wr"
+public_flat_rw -module "slh_mem_port" -var "wr_persist"
 public_flat_rw -module "slh_monitor" -var "over_count_q"
 public_flat_rw -module "slh_monitor" -var "event_count_q"
 public_flat_rw -module "slh_maint_regs" -var "lines_q"
