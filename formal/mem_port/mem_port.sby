@@ -14,7 +14,7 @@ prove: abc --keep-going pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DSLH_NO_ASSERT -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_rr_arb.sv rtl/common/slh_class_arb.sv rtl/core/slh_mem_persist.sv rtl/core/slh_mem_reads.sv rtl/core/slh_mem_port.sv slh_mem_port_formal.sv --top slh_mem_port_formal
+read_slang -DSLH_NO_ASSERT -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_age_matrix.sv rtl/common/slh_class_arb.sv rtl/core/slh_mem_persist.sv rtl/core/slh_mem_reads.sv rtl/core/slh_mem_port.sv slh_mem_port_formal.sv --top slh_mem_port_formal
 prep -top slh_mem_port_formal
 flatten
 chformal -lower
@@ -28,7 +28,7 @@ opt -full
 [files]
 rtl/include/slh_assert.svh ../../rtl/include/slh_assert.svh
 rtl/pkg/slh_pkg.sv ../../rtl/pkg/slh_pkg.sv
-rtl/common/slh_rr_arb.sv ../../rtl/common/slh_rr_arb.sv
+rtl/common/slh_age_matrix.sv ../../rtl/common/slh_age_matrix.sv
 rtl/common/slh_class_arb.sv ../../rtl/common/slh_class_arb.sv
 rtl/core/slh_mem_persist.sv ../../rtl/core/slh_mem_persist.sv
 rtl/core/slh_mem_reads.sv ../../rtl/core/slh_mem_reads.sv

@@ -111,20 +111,34 @@ module slh_mem_port_formal
   end
 
   // Port
-  logic            rd_data_valid;
-  mem_read_data_t  rd_data;
-  logic            queue_line_valid;
-  mem_queue_line_t queue_line;
-  logic            wr_done_valid;
-  mem_write_done_t wr_done;
-  logic            dram_aw_valid;
-  dram_ax_t        dram_aw;
-  logic            dram_w_valid;
-  axi_w_t          dram_w;
-  logic            dram_b_ready;
-  logic            dram_ar_valid;
-  dram_ax_t        dram_ar;
-  logic            dram_r_ready;
+  logic                                             rd_data_valid;
+  mem_read_data_t                                   rd_data;
+  logic                                             queue_line_valid;
+  mem_queue_line_t                                  queue_line;
+  logic                                             wr_done_valid;
+  mem_write_done_t                                  wr_done;
+  logic                                             dram_aw_valid;
+  dram_ax_t                                         dram_aw;
+  logic                                             dram_w_valid;
+  axi_w_t                                           dram_w;
+  logic                                             dram_b_ready;
+  logic                                             dram_ar_valid;
+  dram_ax_t                                         dram_ar;
+  logic                                             dram_r_ready;
+
+  // Reads come in admission order here
+  logic            [NumEntries-1:0][NumEntries-1:0] entry_older;
+
+  slh_age_matrix #(
+      .NUM(NumEntries)
+  ) u_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .alloc_valid_i(rd_valid_i),
+      .alloc_index_i(rd.entry),
+      .live_i       ('0),
+      .older_o      (entry_older)
+  );
 
   slh_mem_port #(
       .WriteDepth (WriteDepth),
@@ -134,6 +148,7 @@ module slh_mem_port_formal
       .rst_ni             (rst_n),
       .rd_valid_i         (rd_valid_i),
       .rd_i               (rd),
+      .entry_older_i      (entry_older),
       .rd_data_valid_o    (rd_data_valid),
       .rd_data_o          (rd_data),
       .queue_line_valid_o (queue_line_valid),

@@ -25,6 +25,9 @@ module slh_mem_port
     output logic            queue_line_valid_o,
     output mem_queue_line_t queue_line_o,
 
+    // Admission order of the tracker entries, [a][b] when a came first
+    input logic [NumEntries-1:0][NumEntries-1:0] entry_older_i,
+
     // Writes from the tracker and from the SLC victim buffer
     input  logic            wr_valid_i,
     input  mem_write_t      wr_i,
@@ -275,6 +278,7 @@ module slh_mem_port
       .running_i          (running_q),
       .rd_valid_i         (rd_valid_i),
       .rd_i               (rd_i),
+      .entry_older_i      (entry_older_i),
       .rd_data_valid_o    (rd_data_valid_o),
       .rd_data_o          (rd_data_o),
       .queue_line_valid_o (queue_line_valid_o),

@@ -28,6 +28,9 @@ module slh_mem_reads
     output logic            queue_line_valid_o,
     output mem_queue_line_t queue_line_o,
 
+    // Admission order of the tracker entries, [a][b] when a came first
+    input logic [NumEntries-1:0][NumEntries-1:0] entry_older_i,
+
     // Write queue contents
     input logic       [        WriteDepth-1:0] wq_valid_i,
     input line_addr_t [        WriteDepth-1:0] wq_line_i,
@@ -247,32 +250,39 @@ module slh_mem_reads
     end
   end
 
-  // AR issue, time-critical reads first and round-robin within a class, with
-  // the best-effort turn. An offered AR stays on its entry until it is taken,
-  // as AXI requires.
-  logic   [NumEntries-1:0] ar_request;
-  logic   [NumEntries-1:0] ar_grant;
-  logic                    ar_pending;
-  entry_t                  ar_next;
-  entry_t                  ar_entry;
-  logic                    ar_fire;
-  logic                    ar_held_q;
-  entry_t                  ar_held_entry_q;
+  // AR issue, time-critical reads first and the oldest admission first within
+  // a class, with the best-effort turn. An offered AR stays on its entry until
+  // it is taken, as AXI requires.
+  logic   [NumEntries-1:0]                 ar_request;
+  logic   [NumEntries-1:0]                 ar_grant;
+  logic                                    ar_pending;
+  entry_t                                  ar_next;
+  entry_t                                  ar_entry;
+  logic                                    ar_fire;
+  logic                                    ar_held_q;
+  entry_t                                  ar_held_entry_q;
+
+  logic   [NumEntries-1:0][NumEntries-1:0] ar_age;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       ar_request[e] = state_q[e] == ReadAddress;
+      ar_age[e] = '0;
+      ar_age[e][e] = 1'b1;
     end
   end
 
   slh_class_arb #(
-      .NUM_REQ(NumEntries),
-      .TURN   (BestEffortTurn)
+      .NUM_REQ (NumEntries),
+      .NUM_AGES(NumEntries),
+      .TURN    (BestEffortTurn)
   ) u_ar_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (ar_request),
       .urgent_i     (urgent_q),
+      .age_i        (ar_age),
+      .older_i      (entry_older_i),
       .advance_i    (ar_fire && !ar_held_q),
       .grant_o      (ar_grant),
       .grant_index_o(ar_next),

@@ -2,9 +2,9 @@
 //
 // Sixteen entries each run one admitted transaction to completion, all at the
 // same time. Entries on one line are chained in admission order and released
-// one at a time. Everything the entries share is granted urgent first with
-// one round-robin pointer, where an entry is urgent when its region is time
-// critical or while it runs a back-invalidation, so every wait is bounded.
+// one at a time. Everything the entries share is granted time-critical work
+// first and the oldest admission first within a class, with a best-effort
+// turn, so every wait is bounded.
 `include "slh_assert.svh"
 
 module slh_tracker
@@ -31,6 +31,9 @@ module slh_tracker
     input  logic        adm_valid_i,
     input  adm_t        adm_i,
     output entry_mask_t entry_busy_o,
+
+    // Admission order of the entries, [a][b] when a came first
+    output entry_mask_t [NumEntries-1:0] entry_older_o,
 
     // Requester ports
     output logic       [NumRequesters-1:0] port_rsp_valid_o,
@@ -156,19 +159,66 @@ module slh_tracker
 
   assign adm_error = !adm_i.region.hit || !adm_i.region.host_ok || (adm_i.req.op == OpIllegal);
 
-  // Classes. The region's time-critical bit rides on every lookup request of
-  // the entry, and back-invalidation work is urgent in any entry. Buffer
-  // reads and responses belong to the transaction alone, so they take its own
-  // class.
-  entry_mask_t own_urgent;
-  entry_mask_t urgent;
+  // Admission order of the entries
+  entry_mask_t [NumEntries-1:0] older;
+
+  slh_age_matrix #(
+      .NUM(NumEntries)
+  ) u_age (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_index_i(alloc_entry_i),
+      .live_i       (busy),
+      .older_o      (older)
+  );
+
+  assign entry_older_o = older;
+
+  // Classes and ages. A transaction's own work has the class of its region
+  // and the age of its admission. Back-invalidation work has the class and
+  // age of its entry, or of the oldest entry waiting behind it on the victim
+  // line.
+  entry_mask_t                  own_urgent;
+  entry_mask_t [NumEntries-1:0] own_age;
+  entry_mask_t [NumEntries-1:0] bi_waiters;
+  entry_mask_t [NumEntries-1:0] bi_heir;
+  entry_mask_t                  bi_inherited;
+  entry_mask_t                  bi_urgent;
+  entry_mask_t [NumEntries-1:0] bi_age;
+  entry_mask_t                  bi_inherit;
+  entry_mask_t                  bi_had_heir_q;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       own_urgent[e] = lookup[e].time_critical;
-      urgent[e] = own_urgent[e] || bi_claim[e];
+      own_age[e] = '0;
+      own_age[e][e] = 1'b1;
     end
   end
+
+  for (genvar a = 0; a < NumEntries; a++) begin : gen_heir
+    always_comb begin
+      for (int w = 0; w < NumEntries; w++) begin
+        bi_heir[a][w] = bi_waiters[a][w] &&
+            ((bi_waiters[a] & ~older[w]) == (entry_mask_t'(1) << w));
+      end
+      bi_inherited[a] = bi_waiters[a] != '0;
+      bi_urgent[a] = bi_inherited[a] ? ((bi_heir[a] & own_urgent) != '0) : own_urgent[a];
+      bi_age[a] = bi_inherited[a] ? bi_heir[a] : own_age[a];
+    end
+  end
+
+  // The first cycle with a heir, for the back-invalidation term
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_had_heir_q <= '0;
+    end else begin
+      bi_had_heir_q <= bi_inherited;
+    end
+  end
+
+  assign bi_inherit = bi_inherited & ~bi_had_heir_q;
 
   // Port buffer reads, one per cycle. The port registers the line, so the
   // shared bus carries the requester read in the previous cycle.
@@ -181,13 +231,16 @@ module slh_tracker
   logic        buf_superseded;
 
   slh_class_arb #(
-      .NUM_REQ(NumEntries),
-      .TURN   (BestEffortTurn)
+      .NUM_REQ (NumEntries),
+      .NUM_AGES(NumEntries),
+      .TURN    (BestEffortTurn)
   ) u_buf_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (buf_req),
       .urgent_i     (own_urgent),
+      .age_i        (own_age),
+      .older_i      (older),
       .advance_i    (1'b1),
       .grant_o      (buf_arb_grant),
       .grant_index_o(buf_arb_index),
@@ -271,14 +324,33 @@ module slh_tracker
     end
   end
 
+  // The SLC lookup of a back-invalidation's dirty line is its work
+  entry_mask_t                  lookup_urgent;
+  entry_mask_t [NumEntries-1:0] lookup_age;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      if (lookup[e].kind == LookupSlcDirty) begin
+        lookup_urgent[e] = bi_urgent[e];
+        lookup_age[e] = bi_age[e];
+      end else begin
+        lookup_urgent[e] = own_urgent[e];
+        lookup_age[e] = own_age[e];
+      end
+    end
+  end
+
   slh_class_arb #(
-      .NUM_REQ(NumEntries),
-      .TURN   (BestEffortTurn)
+      .NUM_REQ (NumEntries),
+      .NUM_AGES(NumEntries),
+      .TURN    (BestEffortTurn)
   ) u_lookup_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (lookup_arb_req),
-      .urgent_i     (urgent),
+      .urgent_i     (lookup_urgent),
+      .age_i        (lookup_age),
+      .older_i      (older),
       .advance_i    (lookup_req_ready_i),
       .grant_o      (lookup_arb_grant),
       .grant_index_o(lookup_arb_index),
@@ -305,6 +377,7 @@ module slh_tracker
   // Snoop rounds: own rounds and back-invalidations share one issue slot
   logic [NumRounds-1:0] round_arb_req;
   logic [NumRounds-1:0] round_arb_urgent;
+  entry_mask_t [NumRounds-1:0] round_arb_age;
   logic [NumRounds-1:0] round_arb_grant;
   logic [RoundIndexWidth-1:0] round_arb_index;
   logic round_arb_valid;
@@ -314,20 +387,25 @@ module slh_tracker
       round_arb_req[2*e] = round_req[e];
       round_arb_req[2*e+1] = bi_round_req[e];
       round_arb_urgent[2*e] = own_urgent[e];
-      round_arb_urgent[2*e+1] = 1'b1;
+      round_arb_urgent[2*e+1] = bi_urgent[e];
+      round_arb_age[2*e] = own_age[e];
+      round_arb_age[2*e+1] = bi_age[e];
       round_grant[e] = round_arb_grant[2*e];
       bi_round_grant[e] = round_arb_grant[2*e+1];
     end
   end
 
   slh_class_arb #(
-      .NUM_REQ(NumRounds),
-      .TURN   (BestEffortTurn)
+      .NUM_REQ (NumRounds),
+      .NUM_AGES(NumEntries),
+      .TURN    (BestEffortTurn)
   ) u_round_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (round_arb_req),
       .urgent_i     (round_arb_urgent),
+      .age_i        (round_arb_age),
+      .older_i      (older),
       .advance_i    (1'b1),
       .grant_o      (round_arb_grant),
       .grant_index_o(round_arb_index),
@@ -338,28 +416,55 @@ module slh_tracker
   assign round_o = round_arb_index[0] ? bi_round[round_arb_index[RoundIndexWidth-1:1]] :
       round[round_arb_index[RoundIndexWidth-1:1]];
 
-  // SLC data requests. A victim read is urgent in any entry, because a
-  // time-critical read of the victim line waits until it is in the buffer.
+  // SLC data requests. Every victim read is time critical and ahead of every
+  // other access, oldest first among themselves, because a read of the victim
+  // line waits until it is in the buffer. The ages of the victim reads form
+  // the lower half of the age order here. While an entry holds a
+  // back-invalidation, its accesses take the more urgent of its own key and
+  // the back-invalidation's, because its own SLC read goes before the dirty
+  // line's write and would otherwise hold that write at the entry's class.
   // The data banks refuse a victim read only while the victim buffer is full,
   // and a refused winner would hold every other access, so victim reads sit
   // out from a refusal until the buffer drains.
-  entry_mask_t slc_victim;
-  entry_mask_t slc_urgent;
-  entry_mask_t slc_arb_req;
-  entry_mask_t slc_arb_grant;
-  entry_t      slc_arb_index;
-  logic        slc_arb_valid;
-  logic        victim_pop;
-  logic        victim_full_q;
+  localparam int unsigned SlcAges = 2 * NumEntries;
+
+  typedef logic [SlcAges-1:0] slc_age_t;
+
+  entry_mask_t                  slc_victim;
+  entry_mask_t                  slc_bi_ahead;
+  entry_mask_t                  slc_urgent;
+  slc_age_t    [NumEntries-1:0] slc_age;
+  slc_age_t    [   SlcAges-1:0] slc_older;
+  entry_mask_t                  slc_arb_req;
+  entry_mask_t                  slc_arb_grant;
+  entry_t                       slc_arb_index;
+  logic                         slc_arb_valid;
+  logic                         victim_pop;
+  logic                         victim_full_q;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       slc_victim[e] = slc[e].access == SlcReadToVictim;
+      slc_bi_ahead[e] = bi_claim[e] && ((bi_urgent[e] && !own_urgent[e]) ||
+          ((bi_urgent[e] == own_urgent[e]) && ((older[e] & bi_age[e]) == '0)));
+      if (slc_victim[e]) begin
+        slc_urgent[e] = 1'b1;
+        slc_age[e] = {entry_mask_t'(0), own_age[e]};
+      end else if (slc_bi_ahead[e]) begin
+        slc_urgent[e] = bi_urgent[e];
+        slc_age[e] = {bi_age[e], entry_mask_t'(0)};
+      end else begin
+        slc_urgent[e] = own_urgent[e];
+        slc_age[e] = {own_age[e], entry_mask_t'(0)};
+      end
+    end
+    for (int a = 0; a < NumEntries; a++) begin
+      slc_older[a] = {{NumEntries{1'b1}}, older[a]};
+      slc_older[NumEntries+a] = {older[a], entry_mask_t'(0)};
     end
   end
 
   assign victim_pop  = victim_valid_i && victim_ready_i;
-  assign slc_urgent  = urgent | slc_victim;
   assign slc_arb_req = victim_full_q ? (slc_req & ~slc_victim) : slc_req;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -373,13 +478,16 @@ module slh_tracker
   end
 
   slh_class_arb #(
-      .NUM_REQ(NumEntries),
-      .TURN   (BestEffortTurn)
+      .NUM_REQ (NumEntries),
+      .NUM_AGES(SlcAges),
+      .TURN    (BestEffortTurn)
   ) u_slc_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (slc_arb_req),
       .urgent_i     (slc_urgent),
+      .age_i        (slc_age),
+      .older_i      (slc_older),
       .advance_i    (slc_req_ready_i),
       .grant_o      (slc_arb_grant),
       .grant_index_o(slc_arb_index),
@@ -402,12 +510,29 @@ module slh_tracker
     end
   end
 
-  // Memory writes, urgent first. Two writes of one line never wait here
-  // together, because an entry hands its line on only once its write is in
-  // the queue, so the queue still sees each line's writes in age order. The
-  // queue gives a freed line to a tracker write before the victim buffer, so
-  // after each tracker write that went in while a victim waited, the tracker
-  // holds back until that victim is in.
+  // Memory writes, time critical first, then oldest. Two writes of one line
+  // never wait here together, because an entry hands its line on only once
+  // its write is in the queue, so the queue still sees each line's writes in
+  // age order. The victim buffer has a queue port of its own and counts as
+  // time critical and older than every entry. The queue gives a freed line to
+  // a tracker write before the victim buffer, so after each tracker write that
+  // went in while a victim waited, the tracker holds back until that victim
+  // is in.
+  entry_mask_t                  mem_urgent;
+  entry_mask_t [NumEntries-1:0] mem_age;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      if (mem_wr[e].kind == MemWriteBackInval) begin
+        mem_urgent[e] = bi_urgent[e];
+        mem_age[e] = bi_age[e];
+      end else begin
+        mem_urgent[e] = own_urgent[e];
+        mem_age[e] = own_age[e];
+      end
+    end
+  end
+
   entry_mask_t mem_arb_req;
   entry_mask_t mem_arb_grant;
   entry_t      mem_arb_index;
@@ -427,13 +552,16 @@ module slh_tracker
   end
 
   slh_class_arb #(
-      .NUM_REQ(NumEntries),
-      .TURN   (BestEffortTurn)
+      .NUM_REQ (NumEntries),
+      .NUM_AGES(NumEntries),
+      .TURN    (BestEffortTurn)
   ) u_mem_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (mem_arb_req),
-      .urgent_i     (urgent),
+      .urgent_i     (mem_urgent),
+      .age_i        (mem_age),
+      .older_i      (older),
       .advance_i    (mem_wr_ready_i),
       .grant_o      (mem_arb_grant),
       .grant_index_o(mem_arb_index),
@@ -495,6 +623,8 @@ module slh_tracker
         .adm_i              (adm_i),
         .released_i         (released[e]),
         .bi_released_i      (bi_released[e]),
+        .bi_urgent_i        (bi_urgent[e]),
+        .bi_inherit_i       (bi_inherit[e]),
         .busy_o             (busy[e]),
         .own_claim_o        (own_claim[e]),
         .line_o             (line[e]),
@@ -587,7 +717,8 @@ module slh_tracker
       .sv_line_i        (sv_line),
       .released_o       (released),
       .bi_released_o    (bi_released),
-      .waiting_o        (waiting_o)
+      .waiting_o        (waiting_o),
+      .bi_waiters_o     (bi_waiters)
   );
 
   // Responses
@@ -596,6 +727,7 @@ module slh_tracker
       .rst_ni          (rst_ni),
       .requester_i     (requester),
       .urgent_i        (own_urgent),
+      .older_i         (older),
       .rsp_req_i       (rsp_req),
       .rsp_i           (rsp),
       .rsp_grant_o     (rsp_grant),
@@ -677,11 +809,22 @@ module slh_tracker
 
 `ifdef SLH_ASSERTS_ON
   // Every request to a shared resource is granted within a fixed number of
-  // grants to others, by class. Cycles in which the resource itself is not
-  // ready do not count, because they are bounded by its own contract.
-  localparam int unsigned UrgentWaitLimit = urgent_grants(NumEntries - 1);
-  localparam int unsigned UrgentRoundWaitLimit = urgent_grants(NumRounds - 1);
-  localparam int unsigned RelaxedWaitLimit = relaxed_grants(1'b1);
+  // grants to others, by class, counted for the worst region table: every
+  // other entry older and of the class. Cycles in which the resource itself
+  // is not ready do not count, because they are bounded by its own contract.
+  // A change of a request's class or age starts its count again.
+  localparam uses_t Uses = transaction_uses(Build);
+  localparam int unsigned Others = NumEntries - 1;
+  localparam int unsigned UrgentLookupLimit = urgent_grants(Others * 32'(Uses.entry));
+  localparam int unsigned UrgentRoundLimit = urgent_grants(Others * 32'(Uses.round));
+  localparam int unsigned UrgentSlcLimit = urgent_slc_grants(Others * 32'(Uses.slc));
+  localparam int unsigned UrgentWriteLimit = urgent_grants(Others * 32'(Uses.write));
+  localparam int unsigned UrgentBufferLimit = urgent_grants(Others * 32'(Uses.buffer));
+  localparam int unsigned RelaxedLookupLimit = relaxed_grants(Others * 32'(Uses.entry), 1'b1);
+  localparam int unsigned RelaxedRoundLimit = relaxed_grants(Others * 32'(Uses.round), 1'b1);
+  localparam int unsigned RelaxedSlcLimit = relaxed_grants(Others * 32'(Uses.slc), 1'b1);
+  localparam int unsigned RelaxedWriteLimit = relaxed_grants(Others * 32'(Uses.write), 1'b1);
+  localparam int unsigned RelaxedBufferLimit = relaxed_grants(Others * 32'(Uses.buffer), 1'b1);
   localparam int unsigned ResponseWaitLimit = NumEntries;
   // A best-effort line waits at most 8 * (E + uC + 1) cycles, and a requester
   // holds at most 8 entries, two of them time critical
@@ -689,29 +832,42 @@ module slh_tracker
   localparam int unsigned DataWaitLimit =
       2 * BeatsPerLine * (MaxRequesterEntries + EntriesPerCluster + 1);
 
-  entry_mask_t                       urgent_q;
-  entry_mask_t                       slc_urgent_q;
-  logic        [NumEntries-1:0][7:0] lookup_wait_q;
-  logic        [NumEntries-1:0][7:0] round_wait_q;
-  logic        [NumEntries-1:0][7:0] bi_round_wait_q;
-  logic        [NumEntries-1:0][7:0] slc_wait_q;
-  logic        [NumEntries-1:0][7:0] mem_wait_q;
-  logic        [NumEntries-1:0][7:0] buf_wait_q;
-  logic        [NumEntries-1:0][7:0] rsp_wait_q;
-  logic        [NumEntries-1:0][7:0] dat_wait_q;
+  typedef logic [15:0] wait_t;
 
-  function automatic logic [7:0] waited(logic [7:0] count, logic waiting, logic granted);
+  entry_mask_t                  lookup_urgent_q;
+  entry_mask_t [NumEntries-1:0] lookup_age_q;
+  logic        [ NumRounds-1:0] round_urgent_q;
+  entry_mask_t [ NumRounds-1:0] round_age_q;
+  entry_mask_t                  slc_urgent_q;
+  slc_age_t    [NumEntries-1:0] slc_age_q;
+  entry_mask_t                  mem_urgent_q;
+  entry_mask_t [NumEntries-1:0] mem_age_q;
+  wait_t       [NumEntries-1:0] lookup_wait_q;
+  wait_t       [NumEntries-1:0] round_wait_q;
+  wait_t       [NumEntries-1:0] bi_round_wait_q;
+  wait_t       [NumEntries-1:0] slc_wait_q;
+  wait_t       [NumEntries-1:0] mem_wait_q;
+  wait_t       [NumEntries-1:0] buf_wait_q;
+  wait_t       [NumEntries-1:0] rsp_wait_q;
+  wait_t       [NumEntries-1:0] dat_wait_q;
+
+  function automatic wait_t waited(wait_t count, logic waiting, logic granted);
     if (granted) begin
-      return 8'd0;
+      return '0;
     end
-    return waiting ? count + 8'd1 : count;
+    return waiting ? count + 1'b1 : count;
   endfunction
 
-  // A change of class starts the count again
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      urgent_q <= '0;
+      lookup_urgent_q <= '0;
+      lookup_age_q <= '0;
+      round_urgent_q <= '0;
+      round_age_q <= '0;
       slc_urgent_q <= '0;
+      slc_age_q <= '0;
+      mem_urgent_q <= '0;
+      mem_age_q <= '0;
       lookup_wait_q <= '0;
       round_wait_q <= '0;
       bi_round_wait_q <= '0;
@@ -721,13 +877,20 @@ module slh_tracker
       rsp_wait_q <= '0;
       dat_wait_q <= '0;
     end else begin
-      urgent_q <= urgent;
+      lookup_urgent_q <= lookup_urgent;
+      lookup_age_q <= lookup_age;
+      round_urgent_q <= round_arb_urgent;
+      round_age_q <= round_arb_age;
       slc_urgent_q <= slc_urgent;
+      slc_age_q <= slc_age;
+      mem_urgent_q <= mem_urgent;
+      mem_age_q <= mem_age;
       for (int e = 0; e < NumEntries; e++) begin
         lookup_wait_q[e] <= waited(
             lookup_wait_q[e],
             lookup_req[e] && !lookup_grant[e] && lookup_req_ready_i,
-            lookup_grant[e] || (urgent[e] != urgent_q[e])
+            lookup_grant[e] || (lookup_urgent[e] != lookup_urgent_q[e]) ||
+                (lookup_age[e] != lookup_age_q[e])
         );
         round_wait_q[e] <= waited(
             round_wait_q[e], round_req[e] && !round_grant[e], !round_req[e] || round_grant[e]
@@ -735,17 +898,20 @@ module slh_tracker
         bi_round_wait_q[e] <= waited(
             bi_round_wait_q[e],
             bi_round_req[e] && !bi_round_grant[e],
-            !bi_round_req[e] || bi_round_grant[e]
+            !bi_round_req[e] || bi_round_grant[e] ||
+                (round_arb_urgent[2*e+1] != round_urgent_q[2*e+1]) ||
+                (round_arb_age[2*e+1] != round_age_q[2*e+1])
         );
         slc_wait_q[e] <= waited(
             slc_wait_q[e],
             slc_arb_req[e] && !slc_grant[e] && slc_req_ready_i,
-            slc_grant[e] || !slc_req[e] || (slc_urgent[e] != slc_urgent_q[e])
+            slc_grant[e] || !slc_req[e] || (slc_urgent[e] != slc_urgent_q[e]) ||
+                (slc_age[e] != slc_age_q[e])
         );
         mem_wait_q[e] <= waited(
             mem_wait_q[e],
             mem_arb_req[e] && !mem_wr_grant[e] && mem_wr_ready_i,
-            mem_wr_grant[e] || (urgent[e] != urgent_q[e])
+            mem_wr_grant[e] || (mem_urgent[e] != mem_urgent_q[e]) || (mem_age[e] != mem_age_q[e])
         );
         buf_wait_q[e] <= waited(
             buf_wait_q[e], buf_req[e] && !buf_grant[e], !buf_req[e] || buf_grant[e]
@@ -815,26 +981,110 @@ module slh_tracker
   `SLH_ASSERT(OneWritePerLineAtPort, !same_line_writes)
 
   for (genvar e = 0; e < NumEntries; e++) begin : gen_bound
-    logic [7:0] entry_limit;
-    logic [7:0] slc_limit;
-    logic [7:0] round_limit;
-    logic [7:0] own_limit;
+    wait_t lookup_limit;
+    wait_t round_limit;
+    wait_t bi_round_limit;
+    wait_t slc_limit;
+    wait_t mem_limit;
+    wait_t buf_limit;
 
-    assign entry_limit = urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
-    assign slc_limit   = slc_urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
-    assign round_limit = own_urgent[e] ? 8'(UrgentRoundWaitLimit) : 8'(RelaxedWaitLimit);
-    assign own_limit   = own_urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
+    assign lookup_limit = wait_t'(lookup_urgent[e] ? UrgentLookupLimit : RelaxedLookupLimit);
+    assign round_limit = wait_t'(own_urgent[e] ? UrgentRoundLimit : RelaxedRoundLimit);
+    assign bi_round_limit = wait_t'(bi_urgent[e] ? UrgentRoundLimit : RelaxedRoundLimit);
+    assign slc_limit = wait_t'(slc_urgent[e] ? UrgentSlcLimit : RelaxedSlcLimit);
+    assign mem_limit = wait_t'(mem_urgent[e] ? UrgentWriteLimit : RelaxedWriteLimit);
+    assign buf_limit = wait_t'(own_urgent[e] ? UrgentBufferLimit : RelaxedBufferLimit);
 
-    `SLH_ASSERT(LookupGrantBounded, lookup_wait_q[e] <= entry_limit)
+    `SLH_ASSERT(LookupGrantBounded, lookup_wait_q[e] <= lookup_limit)
     `SLH_ASSERT(RoundGrantBounded, round_wait_q[e] <= round_limit)
-    `SLH_ASSERT(BackInvalRoundGrantBounded, bi_round_wait_q[e] <= 8'(UrgentRoundWaitLimit))
+    `SLH_ASSERT(BackInvalRoundGrantBounded, bi_round_wait_q[e] <= bi_round_limit)
     `SLH_ASSERT(SlcGrantBounded, slc_wait_q[e] <= slc_limit)
-    `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] <= entry_limit)
-    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= own_limit)
-    `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < 8'(ResponseWaitLimit))
-    `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] <= 8'(DataWaitLimit))
+    `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] <= mem_limit)
+    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= buf_limit)
+    `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < wait_t'(ResponseWaitLimit))
+    `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] <= wait_t'(DataWaitLimit))
     `SLH_ASSERT(TwoQueueLinesPerTransaction, !round_late_q[e] |-> queue_lines_q[e] <= 2'd2)
   end
+
+  // Back-invalidation keys: the heir is the oldest waiter, and the key stays
+  // while the claim is held
+  entry_mask_t [NumEntries-1:0] bi_heir_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_heir_q <= '0;
+    end else begin
+      bi_heir_q <= bi_heir;
+    end
+  end
+
+  for (genvar a = 0; a < NumEntries; a++) begin : gen_heir_checks
+    `SLH_ASSERT(HeirIsOneWaiter,
+                bi_inherited[a] |-> $onehot(bi_heir[a]) && ((bi_heir[a] & ~bi_waiters[a]) == '0))
+    `SLH_ASSERT(HeirIsLive, (bi_heir[a] & ~busy) == '0)
+    `SLH_ASSERT(HeirKeptWhileClaimed,
+                bi_had_heir_q[a] && bi_claim[a] |-> bi_inherited[a] && (bi_heir[a] == bi_heir_q[a]))
+    `SLH_ASSERT(BackInvalTakesHeirKey,
+                bi_inherited[a] |-> (bi_age[a] == bi_heir[a]) &&
+                (bi_urgent[a] == ((bi_heir[a] & own_urgent) != '0)))
+    `SLH_ASSERT(BackInvalOwnKeyAlone,
+                !bi_inherited[a] |-> (bi_age[a] == own_age[a]) && (bi_urgent[a] == own_urgent[a]))
+    `SLH_COVER(InheritedAgeInEffect,
+               bi_inherited[a] && (bi_round_req[a] ||
+               (lookup_req[a] && (lookup[a].kind == LookupSlcDirty)) ||
+               (mem_wr_req[a] && (mem_wr[a].kind == MemWriteBackInval)) ||
+               (slc_req[a] && slc_bi_ahead[a])))
+    `SLH_COVER(InheritedClassRaised, bi_inherited[a] && bi_urgent[a] && !own_urgent[a])
+    for (genvar w = 0; w < NumEntries; w++) begin : gen_waiter
+      `SLH_ASSERT(HeirIsOldestWaiter,
+                  bi_heir[a][w] |-> (bi_waiters[a] & ~older[w]) == (entry_mask_t'(1) << w))
+    end
+  end
+
+  // A later admission is never granted ahead of an older waiting request of
+  // its class, checked on the admission order at the entry arbiters
+  function automatic logic age_before(entry_mask_t first, entry_mask_t second,
+                                      entry_mask_t [NumEntries-1:0] order);
+    logic earlier;
+    earlier = 1'b0;
+    for (int a = 0; a < NumEntries; a++) begin
+      if (first[a]) begin
+        earlier |= (order[a] & second) != '0;
+      end
+    end
+    return earlier;
+  endfunction
+
+  logic lookup_passed;
+  logic mem_passed;
+  logic buf_passed;
+
+  always_comb begin
+    lookup_passed = 1'b0;
+    mem_passed = 1'b0;
+    buf_passed = 1'b0;
+    for (int y = 0; y < NumEntries; y++) begin
+      lookup_passed |= lookup_arb_valid && lookup_arb_req[y] &&
+          (lookup_urgent[y] == lookup_urgent[lookup_arb_index]) &&
+          age_before(
+          lookup_age[y], lookup_age[lookup_arb_index], older
+      );
+      mem_passed |= mem_arb_valid && mem_arb_req[y] &&
+          (mem_urgent[y] == mem_urgent[mem_arb_index]) &&
+          age_before(
+          mem_age[y], mem_age[mem_arb_index], older
+      );
+      buf_passed |= buf_arb_valid && buf_req[y] &&
+          (own_urgent[y] == own_urgent[buf_arb_index]) &&
+          age_before(
+          own_age[y], own_age[buf_arb_index], older
+      );
+    end
+  end
+
+  `SLH_ASSERT(LookupOldestOfClass, !lookup_passed)
+  `SLH_ASSERT(WriteOldestOfClass, !mem_passed)
+  `SLH_ASSERT(BufferOldestOfClass, !buf_passed)
 `endif
 
 endmodule

@@ -37,7 +37,9 @@ module slh_tracker_chain
 
     output logic [NumEntries-1:0] released_o,
     output logic [NumEntries-1:0] bi_released_o,
-    output logic [NumEntries-1:0] waiting_o
+    output logic [NumEntries-1:0] waiting_o,
+    // Row a lists the entries waiting for the back-invalidation of a
+    output logic [NumEntries-1:0][NumEntries-1:0] bi_waiters_o
 );
 
   // Row e lists the entries that e waits for, by the kind of claim
@@ -151,6 +153,14 @@ module slh_tracker_chain
           ((bi_wait_sv_q[e] & sv_claim_i) == '0);
       waiting_o[e] = own_claim_i[e] && !passed_i[e] &&
           ((wait_own_q[e] != '0) || (wait_bi_q[e] != '0));
+    end
+  end
+
+  always_comb begin
+    for (int a = 0; a < NumEntries; a++) begin
+      for (int e = 0; e < NumEntries; e++) begin
+        bi_waiters_o[a][e] = bi_claim_i[a] && own_claim_i[e] && wait_bi_q[e][a];
+      end
     end
   end
 

@@ -34,6 +34,8 @@ module slh_tracker_entry
     // Same-line chain
     input  logic       released_i,
     input  logic       bi_released_i,
+    input  logic       bi_urgent_i,
+    input  logic       bi_inherit_i,
     output logic       busy_o,
     output logic       own_claim_o,
     output line_addr_t line_o,
@@ -675,6 +677,8 @@ module slh_tracker_entry
       .last_response_i  (last_response),
       .bi_claim_i       (bi_claim),
       .bi_released_i    (bi_released_i),
+      .bi_urgent_i      (bi_urgent_i),
+      .bi_inherit_i     (bi_inherit_i),
       .bi_done_i        (done_bi),
       .bi_late_i        (snp_done_i.timed_out != '0),
       .snoop_late_i     (timed_out),

@@ -38,6 +38,8 @@ module slh_tracker_entry_terms
     // Back-invalidation
     input logic bi_claim_i,
     input logic bi_released_i,
+    input logic bi_urgent_i,
+    input logic bi_inherit_i,
     input logic bi_done_i,
     input logic bi_late_i,
 
@@ -57,6 +59,7 @@ module slh_tracker_entry_terms
   count_t       limit_h;
   count_t       limit_hm;
   count_t       limit_b;
+  logic         bi_urgent_q;
 
   assign limits = term_limits(
       Build, requester_i, snoop_timeout_i, compack_timeout_i, urgent_hosts_i, tc_entries_i
@@ -65,7 +68,7 @@ module slh_tracker_entry_terms
   assign limit_s = takes_buffer(op_i) ? own.service_write : own.service;
   assign limit_h = own.hold;
   assign limit_hm = own.maint_hold;
-  assign limit_b = limits.back_inval;
+  assign limit_b = bi_urgent_q ? limits.urgent_back_inval : limits.relaxed_back_inval;
 
   // Own line: from the last release to the last response beat and to the end
   // of the claim
@@ -121,10 +124,20 @@ module slh_tracker_entry_terms
     end
   end
 
-  // Back-invalidation: from its release to the end of its claim
+  // Back-invalidation: from its release to the end of its claim. It counts
+  // again from the cycle it takes the class and age of a waiter, because the
+  // waiter's own wait starts no earlier.
   logic   bi_open_q;
   logic   bi_broken_q;
   count_t bi_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_urgent_q <= 1'b0;
+    end else if (bi_claim_i) begin
+      bi_urgent_q <= bi_urgent_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,6 +148,8 @@ module slh_tracker_entry_terms
       if (bi_claim_i && bi_released_i && !bi_open_q) begin
         bi_open_q <= 1'b1;
         bi_broken_q <= 1'b0;
+        bi_q <= '0;
+      end else if (bi_open_q && bi_inherit_i) begin
         bi_q <= '0;
       end else if (bi_open_q) begin
         bi_q <= bi_q + 1'b1;
@@ -190,6 +205,8 @@ module slh_tracker_entry_terms
     last_response_i,
     bi_claim_i,
     bi_released_i,
+    bi_urgent_i,
+    bi_inherit_i,
     bi_done_i,
     bi_late_i,
     snoop_late_i,

@@ -94,7 +94,8 @@ package slh_tracker_pkg;
   typedef struct packed {
     class_terms_t urgent;
     class_terms_t relaxed;
-    term_t        back_inval;
+    term_t        urgent_back_inval;
+    term_t        relaxed_back_inval;
   } term_limits_t;
 
   // Grants ahead of one request at each shared resource
@@ -107,6 +108,48 @@ package slh_tracker_pkg;
     logic [15:0] write;
   } grants_t;
 
+  // Requests that one transaction makes at a resource while every contract
+  // holds. Lookups: the access, an access retried behind a back-invalidation
+  // and the drop of an unused way. SLC: a read and a write, beside the victim
+  // read, which has a lane of its own. A back-invalidation adds one round,
+  // one SLC lookup and one write into the SLC or the write queue. While a
+  // back-invalidation has a waiter's key that is ahead of its entry's own,
+  // the entry's own SLC accesses go with that key, because they sit ahead of
+  // the dirty line's write in the entry's request.
+  localparam int unsigned OwnLookups = 3;
+  localparam int unsigned OwnRounds = 1;
+  localparam int unsigned OwnSlcAccesses = 2;
+  localparam int unsigned OwnWrites = 1;
+  localparam int unsigned BackInvalLookups = 1;
+  localparam int unsigned BackInvalRounds = 1;
+  localparam int unsigned BackInvalSlcAccesses = 1;
+  localparam int unsigned BackInvalWrites = 1;
+
+  // Uses of one older transaction of the class: its own, those of the
+  // back-invalidation it starts, and those of one back-invalidation whose
+  // key it gives as the oldest waiter
+  typedef struct packed {
+    logic [7:0] entry;
+    logic [7:0] buffer;
+    logic [7:0] round;
+    logic [7:0] slc;
+    logic [7:0] read;
+    logic [7:0] write;
+  } uses_t;
+
+  function automatic uses_t transaction_uses(build_e build);
+    uses_t uses;
+    int unsigned back_inval;
+    back_inval = (build == BuildHn) ? 1 : 0;
+    uses.entry = 8'(OwnLookups + 2 * back_inval * BackInvalLookups);
+    uses.buffer = 8'd1;
+    uses.round = 8'(OwnRounds + 2 * back_inval * BackInvalRounds);
+    uses.slc = 8'(OwnSlcAccesses + back_inval * (2 * BackInvalSlcAccesses + OwnSlcAccesses));
+    uses.read = 8'd1;
+    uses.write = 8'(OwnWrites + 2 * back_inval * BackInvalWrites);
+    return uses;
+  endfunction
+
   function automatic int unsigned longer(int unsigned a, int unsigned b);
     return (a > b) ? a : b;
   endfunction
@@ -115,19 +158,32 @@ package slh_tracker_pkg;
     return 32'(snoop_timeout) + 8;
   endfunction
 
-  // Grants ahead of an urgent request with this many other urgent requesters
+  // Grants ahead of a time-critical request with this many time-critical
+  // grants ahead of it, with the best-effort turns that fall between them
   function automatic int unsigned urgent_grants(int unsigned others);
     return others + 1 + (others >> BestEffortTurnShift);
   endfunction
 
-  // Grants ahead of a best-effort request: one of every other entry, and a
-  // run of urgent grants before each of those and before its own
-  function automatic int unsigned relaxed_grants(logic any_urgent);
-    return any_urgent ? (BestEffortTurn + 1) * NumEntries - 1 : NumEntries - 1;
+  // Grants ahead of a best-effort request with this many best-effort grants
+  // ahead of it: a run of time-critical grants before each of those and
+  // before its own, where any request can be time critical
+  function automatic int unsigned relaxed_grants(int unsigned others, logic any_urgent);
+    return any_urgent ? (BestEffortTurn + 1) * (others + 1) - 1 : others;
   endfunction
 
-  function automatic int unsigned contender_grants(int unsigned contenders);
-    return urgent_grants((contenders > 0) ? contenders - 1 : 0);
+  // Time-critical grants ahead at the SLC data port. Every victim read goes
+  // first: one of each other entry and one of every transaction admitted
+  // while the request waits, at most one per slot, so the wait is the
+  // smallest W with W = n + turns and n = older + 16 + W / 8.
+  function automatic int unsigned urgent_slc_grants(int unsigned older);
+    int unsigned wait_grants;
+    int unsigned ahead;
+    wait_grants = 0;
+    for (int step = 0; step < 16; step++) begin
+      ahead = older + NumEntries + wait_grants / SlotCycles;
+      wait_grants = urgent_grants(ahead);
+    end
+    return wait_grants;
   endfunction
 
   // Entries a requester can hold: its reserved entries and the pool
@@ -220,65 +276,70 @@ package slh_tracker_pkg;
     return terms;
   endfunction
 
-  // Urgent contenders: the time-critical transactions that the reserved
-  // entries of the requesters in a time-critical host mask can hold, and in
-  // the hn build every entry that can hold a cluster read, because it can
-  // start a back-invalidation. Buffer reads and DRAM reads are urgent only
-  // for time-critical transactions, and every victim read is urgent at the
-  // SLC data port.
+  // Back-invalidation, from its release to the end of its claim. Its SLC
+  // write can wait one more grant for its entry's own SLC read, which goes
+  // first in the entry's request.
+  function automatic term_t back_inval_term(logic [7:0] snoop_timeout, int unsigned round,
+                                            int unsigned entry, int unsigned slc,
+                                            int unsigned write);
+    return term_t
+        '(round + snoop_round_cycles(snoop_timeout) + LookupGrantCycles * entry + 1 + LookupCycles +
+          longer(slc + 1, WriteGrantCycles * write + WriteVictimCycles) + SnoopWriteCycles);
+  endfunction
+
+  // Grants ahead at each resource under time-critical-then-oldest order. A
+  // time-critical request waits for the uses of every older time-critical
+  // transaction (at most uT - 1 of them, with the back-invalidations they
+  // start or give their key to), the victim reads at the SLC data port and
+  // the best-effort turns. A best-effort request waits for the uses of every
+  // older best-effort transaction (at most one per other entry), with a run
+  // of time-critical grants before each, where time-critical work can exist.
   function automatic term_limits_t term_limits(
       build_e build, requester_t requester, logic [7:0] snoop_timeout, logic [7:0] compack_timeout,
       requester_mask_t urgent_hosts, tc_entries_t tc_entries);
     term_limits_t limits;
-    entry_mask_t  own_entries;
-    entry_mask_t  back_inval_entries;
+    uses_t        uses;
     int unsigned  transactions;
-    int unsigned  entries;
-    int unsigned  rounds;
+    int unsigned  older;
     int unsigned  own_lines;
     int unsigned  channel_entries;
+    logic         any_urgent;
     grants_t      grants;
 
-    own_entries = '0;
-    back_inval_entries = '0;
     transactions = 0;
     for (int r = 0; r < NumRequesters; r++) begin
-      if (urgent_hosts[r]) begin
-        own_entries |= reserved_entries(build, requester_t'(r));
-      end
       transactions += urgent_entries(build, requester_t'(r), urgent_hosts, tc_entries);
-      if ((build == BuildHn) && (r < NumClusters)) begin
-        back_inval_entries |= reserved_entries(build, requester_t'(r)) | pool_entries(build);
-      end
     end
-    entries = unsigned'($countones(own_entries | back_inval_entries));
-    rounds = transactions + unsigned'($countones(back_inval_entries));
+    uses = transaction_uses(build);
+    older = (transactions > 0) ? transactions - 1 : 0;
+    any_urgent = transactions != 0;
     own_lines = urgent_entries(build, requester, urgent_hosts, tc_entries);
     channel_entries = requester_entries(build, requester);
 
-    grants.entry = 16'(contender_grants(entries));
-    grants.buffer = 16'(contender_grants(transactions));
-    grants.round = 16'(contender_grants(rounds));
-    grants.slc = 16'(urgent_grants(NumEntries - 1));
-    grants.read = 16'(contender_grants(transactions));
-    grants.write = grants.entry;
+    grants.entry = 16'(urgent_grants(older * 32'(uses.entry)));
+    grants.buffer = 16'(urgent_grants(older * 32'(uses.buffer)));
+    grants.round = 16'(urgent_grants(older * 32'(uses.round)));
+    grants.slc = 16'(urgent_slc_grants(older * 32'(uses.slc)));
+    grants.read = 16'(urgent_grants(older * 32'(uses.read)));
+    grants.write = 16'(urgent_grants(older * 32'(uses.write)));
     limits.urgent = class_terms(channel_cycles(channel_entries, own_lines, 1'b1), snoop_timeout,
                                 compack_timeout, grants);
-    limits.back_inval = term_t'(32'(grants.round) + snoop_round_cycles(snoop_timeout) +
-                                LookupGrantCycles * 32'(grants.entry) + 1 + LookupCycles +
-                                longer(32'(grants.slc), WriteGrantCycles * 32'(grants.write) +
-                                       WriteVictimCycles) + SnoopWriteCycles);
+    limits.urgent_back_inval = back_inval_term(snoop_timeout, 32'(grants.round), 32'(grants.entry),
+                                               32'(grants.slc), 32'(grants.write));
 
-    // Best-effort requests meet urgent turns at the SLC port from every victim
-    // read, and elsewhere only where some entry can be urgent
-    grants.entry = 16'(relaxed_grants(entries != 0));
-    grants.buffer = 16'(relaxed_grants(transactions != 0));
-    grants.round = 16'(relaxed_grants(rounds != 0));
-    grants.slc = 16'(relaxed_grants(1'b1));
-    grants.read = 16'(relaxed_grants(transactions != 0));
-    grants.write = grants.entry;
+    // Victim reads make time-critical turns at the SLC data port in any
+    // region table
+    older = NumEntries - 1;
+    grants.entry = 16'(relaxed_grants(older * 32'(uses.entry), any_urgent));
+    grants.buffer = 16'(relaxed_grants(older * 32'(uses.buffer), any_urgent));
+    grants.round = 16'(relaxed_grants(older * 32'(uses.round), any_urgent));
+    grants.slc = 16'(relaxed_grants(older * 32'(uses.slc), 1'b1));
+    grants.read = 16'(relaxed_grants(older * 32'(uses.read), any_urgent));
+    grants.write = 16'(relaxed_grants(older * 32'(uses.write), any_urgent));
     limits.relaxed = class_terms(channel_cycles(channel_entries, own_lines, 1'b0), snoop_timeout,
                                  compack_timeout, grants);
+    limits.relaxed_back_inval = back_inval_term(snoop_timeout, 32'(grants.round), 32'(grants.entry),
+                                                32'(grants.slc), 32'(grants.write));
     return limits;
   endfunction
 

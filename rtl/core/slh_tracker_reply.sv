@@ -1,9 +1,10 @@
 // Response channels of the tracker toward the requester ports
 //
 // Each requester has a dataless response channel and a data channel, both
-// always accepted. Time-critical entries of a requester go first, with the
-// best-effort turn of the class arbiter, and a data line keeps its port from
-// the first beat to the last so lines never mix.
+// always accepted. Time-critical entries of a requester go first and the
+// oldest admission first within a class, with the best-effort turn of the
+// class arbiter, and a data line keeps its port from the first beat to the
+// last so lines never mix.
 `include "slh_assert.svh"
 
 module slh_tracker_reply
@@ -22,6 +23,9 @@ module slh_tracker_reply
     input  home_dat_t  [NumEntries-1:0] dat_i,
     output logic       [NumEntries-1:0] dat_grant_o,
 
+    // Admission order of the entries, [a][b] when a came first
+    input entry_mask_t [NumEntries-1:0] older_i,
+
     output logic      [NumRequesters-1:0] port_rsp_valid_o,
     output home_rsp_t [NumRequesters-1:0] port_rsp_o,
     output logic      [NumRequesters-1:0] port_dat_valid_o,
@@ -34,6 +38,14 @@ module slh_tracker_reply
   entry_mask_t [NumRequesters-1:0] dat_grant;
   logic        [NumRequesters-1:0] lock_q;
   entry_t      [NumRequesters-1:0] owner_q;
+  entry_mask_t [   NumEntries-1:0] own_age;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      own_age[e] = '0;
+      own_age[e][e] = 1'b1;
+    end
+  end
 
   for (genvar r = 0; r < NumRequesters; r++) begin : gen_port
     entry_mask_t rsp_mask;
@@ -54,13 +66,16 @@ module slh_tracker_reply
     end
 
     slh_class_arb #(
-        .NUM_REQ(NumEntries),
-        .TURN   (BestEffortTurn)
+        .NUM_REQ (NumEntries),
+        .NUM_AGES(NumEntries),
+        .TURN    (BestEffortTurn)
     ) u_rsp_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .req_i        (rsp_mask),
         .urgent_i     (urgent_i),
+        .age_i        (own_age),
+        .older_i      (older_i),
         .advance_i    (1'b1),
         .grant_o      (rsp_grant[r]),
         .grant_index_o(rsp_index),
@@ -70,13 +85,16 @@ module slh_tracker_reply
     // Waiting lines stay visible to the arbiter while a line runs, so a
     // best-effort line keeps its count of urgent grants toward its turn.
     slh_class_arb #(
-        .NUM_REQ(NumEntries),
-        .TURN   (BestEffortTurn)
+        .NUM_REQ (NumEntries),
+        .NUM_AGES(NumEntries),
+        .TURN    (BestEffortTurn)
     ) u_dat_arb (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .req_i        (start_mask),
         .urgent_i     (urgent_i),
+        .age_i        (own_age),
+        .older_i      (older_i),
         .advance_i    (!lock_q[r]),
         .grant_o      (start_offer),
         .grant_index_o(start_index),

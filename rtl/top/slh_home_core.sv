@@ -315,6 +315,7 @@ module slh_home_core
 
   // Admission
   entry_mask_t                      entry_busy;
+  entry_mask_t  [   NumEntries-1:0] entry_older;
   logic                             alloc_valid;
   entry_t                           alloc_entry;
   logic                             sched_valid;
@@ -433,6 +434,7 @@ module slh_home_core
       .adm_valid_i           (sched_valid),
       .adm_i                 (sched),
       .entry_busy_o          (entry_busy),
+      .entry_older_o         (entry_older),
       .port_rsp_valid_o      (port_rsp_valid),
       .port_rsp_o            (port_rsp),
       .port_dat_valid_o      (port_dat_valid),
@@ -563,6 +565,7 @@ module slh_home_core
       .rst_ni             (rst_n),
       .rd_valid_i         (mem_rd_valid),
       .rd_i               (mem_rd),
+      .entry_older_i      (entry_older),
       .rd_data_valid_o    (mem_rd_data_valid),
       .rd_data_o          (mem_rd_data),
       .queue_line_valid_o (mem_queue_line_valid),

@@ -164,6 +164,21 @@ module tb_memory
       .victim_line_o      (victim_line_array)
   );
 
+  // Reads are issued in admission order here, so their order stands in for
+  // the tracker's
+  entry_mask_t [NumEntries-1:0] entry_older;
+
+  slh_age_matrix #(
+      .NUM(NumEntries)
+  ) u_age (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .alloc_valid_i(rd_valid),
+      .alloc_index_i(rd.entry),
+      .live_i       ('0),
+      .older_o      (entry_older)
+  );
+
   slh_mem_port #(
       .WriteDepth (WriteDepth),
       .VictimDepth(VictimDepth)
@@ -172,6 +187,7 @@ module tb_memory
       .rst_ni             (rst_n),
       .rd_valid_i         (rd_valid),
       .rd_i               (rd),
+      .entry_older_i      (entry_older),
       .rd_data_valid_o    (rd_data_valid),
       .rd_data_o          (rd_data),
       .queue_line_valid_o (queue_line_valid),

@@ -19,26 +19,28 @@ module tb_tracker_reply;
     forever #5 clk = ~clk;
   end
 
-  requester_t [   NumEntries-1:0] requester;
-  logic       [   NumEntries-1:0] urgent;
-  logic       [   NumEntries-1:0] rsp_req;
-  home_rsp_t  [   NumEntries-1:0] rsp;
-  logic       [   NumEntries-1:0] rsp_grant;
-  logic       [   NumEntries-1:0] dat_req;
-  logic       [   NumEntries-1:0] dat_first;
-  home_dat_t  [   NumEntries-1:0] dat;
-  logic       [   NumEntries-1:0] dat_grant;
+  requester_t  [   NumEntries-1:0] requester;
+  logic        [   NumEntries-1:0] urgent;
+  logic        [   NumEntries-1:0] rsp_req;
+  home_rsp_t   [   NumEntries-1:0] rsp;
+  logic        [   NumEntries-1:0] rsp_grant;
+  logic        [   NumEntries-1:0] dat_req;
+  logic        [   NumEntries-1:0] dat_first;
+  home_dat_t   [   NumEntries-1:0] dat;
+  logic        [   NumEntries-1:0] dat_grant;
+  entry_mask_t [   NumEntries-1:0] older;
 
-  logic       [NumRequesters-1:0] port_rsp_valid;
-  home_rsp_t  [NumRequesters-1:0] port_rsp;
-  logic       [NumRequesters-1:0] port_dat_valid;
-  home_dat_t  [NumRequesters-1:0] port_dat;
+  logic        [NumRequesters-1:0] port_rsp_valid;
+  home_rsp_t   [NumRequesters-1:0] port_rsp;
+  logic        [NumRequesters-1:0] port_dat_valid;
+  home_dat_t   [NumRequesters-1:0] port_dat;
 
   slh_tracker_reply u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .requester_i     (requester),
       .urgent_i        (urgent),
+      .older_i         (older),
       .rsp_req_i       (rsp_req),
       .rsp_i           (rsp),
       .rsp_grant_o     (rsp_grant),
@@ -78,6 +80,18 @@ module tb_tracker_reply;
       dat[e].data = beat_t'({e[7:0], 8'(next_beat[e])});
       rsp[e] = '0;
       rsp[e].txn_id = txn_id_t'(e);
+    end
+  end
+
+  // Admission order: every new transaction is younger than all others
+  int unsigned stamp[NumEntries];
+  int unsigned next_stamp;
+
+  always_comb begin
+    for (int a = 0; a < NumEntries; a++) begin
+      for (int b = 0; b < NumEntries; b++) begin
+        older[a][b] = stamp[a] < stamp[b];
+      end
     end
   end
 
@@ -141,6 +155,17 @@ module tb_tracker_reply;
           check(port_owner[r] < 0, $sformatf("port %0d drops a line", r));
         end
 
+        // Within the class of the started line, the oldest goes first
+        if (started >= 0) begin
+          for (int e = 0; e < NumEntries; e++) begin
+            if (dat_first[e] && (requester[e] == requester_t'(r)) && (e != started) &&
+                (urgent[e] == urgent[started])) begin
+              check(stamp[e] > stamp[started], $sformatf(
+                    "port %0d starts entry %0d ahead of older entry %0d", r, started, e));
+            end
+          end
+        end
+
         // Urgent lines first, with a best-effort turn after Turn urgent starts
         if (started >= 0 && urgent_waits && relaxed_waits) begin
           if (urgent_run[r] >= Turn) begin
@@ -162,6 +187,13 @@ module tb_tracker_reply;
           owner = int'(port_rsp[r].txn_id);
           check(rsp_grant[owner] && (requester[owner] == requester_t'(r)), $sformatf(
                 "port %0d response of entry %0d", r, owner));
+          for (int e = 0; e < NumEntries; e++) begin
+            if (rsp_req[e] && (requester[e] == requester_t'(r)) && (e != owner) &&
+                (urgent[e] == urgent[owner])) begin
+              check(stamp[e] > stamp[owner], $sformatf(
+                    "port %0d answers entry %0d ahead of older entry %0d", r, owner, e));
+            end
+          end
         end
       end
 
@@ -248,6 +280,8 @@ module tb_tracker_reply;
                                             ((e >= 2) && (e < PoolFirst))))) begin
           new_line = 1'b1;
           admitted[e] = 1'b1;
+          stamp[e] = next_stamp;
+          next_stamp++;
           ready_in[e] = rate_limited ? $urandom_range(60) : 0;
           answer_only[e] = $urandom_range(3) == 0;
           if (e >= PoolFirst) begin
@@ -276,7 +310,9 @@ module tb_tracker_reply;
       line_wait[e] = 0;
       rsp_wait[e]  = 0;
       ready_in[e]  = 0;
+      stamp[e]     = e;
     end
+    next_stamp = NumEntries;
     admitted = '0;
     answer_only = '0;
     rst_n = 1'b0;

@@ -87,6 +87,7 @@ module tb_tracker;
       .adm_valid_i        (adm_valid),
       .adm_i              (adm),
       .entry_busy_o       (entry_busy),
+      .entry_older_o      (),
       .port_rsp_valid_o   (port_rsp_valid),
       .port_rsp_o         (port_rsp),
       .port_dat_valid_o   (port_dat_valid),
