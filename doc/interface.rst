@@ -1476,8 +1476,9 @@ Reads of queued lines
 
 Reads are issued on AR in the order the tracker's lookups ask for them,
 except that time-critical reads (those of transactions in a time-critical
-region) go before the others. Within each class the entries take turns
-round-robin.
+region) go before the others. Within each class the read of the transaction
+admitted first goes first, and a best-effort read gets its turn after at
+most 8 time-critical reads in a row.
 
 A read of a line that has a write queued, or on its way from the SLC to the
 queue (in the SLC victim read stages or the victim buffer), is answered
@@ -1578,7 +1579,7 @@ Which entries a head may take depends on its class and on the slot.
      - Own reserved entries, within the cluster's limit
 
 A time-critical head never takes a pool entry. For a cluster, the limit is
-the cluster's field of ``TC_ENTRIES`` (1 or 2, reset 2). A time-critical
+the cluster's field of ``TC_ENTRIES`` (1 or 2, reset 1). A time-critical
 head of cluster ``c`` may take a reserved entry only while fewer than
 ``TC_ENTRIES`` of the cluster's two reserved entries hold time-critical
 transactions. An entry holds a time-critical transaction from the
@@ -1658,10 +1659,14 @@ A head is time-critical when it hits a region whose time-critical bit is
 set and its requester is in that region's host mask. Every other head is
 best-effort, including those answered with an error.
 
-The time-critical attribute puts a region's transactions in the urgent
-class, which the tracker serves first at the port buffers, the lookup, the
-snoop round issue, the SLC data port, the port into the memory write queue,
-the DRAM read address and the requester's own response and data channels.
+The time-critical attribute puts a region's transactions in the
+time-critical class, which the tracker serves first at the port buffers,
+the lookup, the snoop round issue, the SLC data port, the port into the
+memory write queue, the DRAM read address and the requester's own response
+and data channels. Among requests of one class that wait at the same time,
+the transaction admitted first goes first. A best-effort request gets a
+turn after at most 8 time-critical grants in a row, and a data line that
+has started finishes its four beats first.
 The latency bound depends on it
 (`Latency bound <latency.rst>`_, Arbitration after admission). Before it
 makes a best-effort region time critical, software waits until every
@@ -2086,7 +2091,7 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
      - ``TC_ENTRIES``
      - RW
      - [2c+1:2c] how many of cluster ``c``'s reserved entries may hold
-       time-critical transactions at once, 1 or 2, reset 2 (0xAA). A write
+       time-critical transactions at once, 1 or 2, reset 1 (0x55). A write
        of 0 or 3 leaves that field unchanged. The pool build keeps the
        register the same way, but it has no effect there.
    * - 0x034

@@ -78,7 +78,7 @@
  * transactions at once, 1 or 2. A write of 0 or 3 leaves a field as it was. */
 #define SLH_TC_ENTRIES_MASK(c)  (0x3u << (2u * (unsigned)(c)))
 #define SLH_TC_ENTRIES_SHIFT(c) (2u * (unsigned)(c))
-#define SLH_TC_ENTRIES_RESET    0x000000AAu
+#define SLH_TC_ENTRIES_RESET    0x00000055u
 
 /* REGION_BUSY (RO): bit r while a transaction admitted under region r is
  * live. Disable a region and wait for its bit to clear before rewriting it. */

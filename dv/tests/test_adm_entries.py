@@ -15,7 +15,7 @@ from model.encodings import MAINT_REQUESTER, NUM_CLUSTERS, NUM_IO_PORTS, Err, Re
 
 TC_ENTRIES = 0x030
 REGION_BUSY = 0x034
-TC_ENTRIES_RESET = 0xAA
+TC_ENTRIES_RESET = 0x55
 POOL_ENTRIES = (13, 14, 15)
 
 TC_BASE = 0x0010_0000
@@ -282,7 +282,8 @@ async def test_adm_interleaved(dut):
                      f"reserved entry retired (CompAcks {first.compack_cycle}, {second.compack_cycle})")
         await env.quiesce()
 
-        # Two time-critical reads at the reset limit run side by side
+        # Two time-critical reads at limit 2 run side by side
+        await adm.set_limit(cluster, 2)
         first = adm.read(cluster, lines.tc(), True)
         second = adm.read(cluster, lines.tc(), True)
         await adm.settle([first, second])
@@ -313,7 +314,6 @@ async def test_adm_interleaved(dut):
         await adm.settle([first, second])
         expect_equal(env, f"cluster {cluster} entries of two time-critical reads at limit 1",
                      [adm.ar(txn)[1] for txn in (first, second)], [low, low])
-        await adm.set_limit(cluster, 2)
         await env.quiesce()
 
     for cluster, txn, _ in adm.records:

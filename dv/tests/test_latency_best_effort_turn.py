@@ -5,6 +5,7 @@ import random
 
 import cocotb
 
+from lib.admission import TC_ENTRIES
 from lib.bounds import TERMS, line_bound, reset_table
 from lib.cluster_agent import SNOOP_CONTRACT, SnoopPlan
 from lib.latency import AXI_ELIGIBLE, AXI_PIN_DELAY, LatencyChecker
@@ -32,6 +33,9 @@ POOL_SETS = 3
 SETS = RESERVED_SETS + POOL_SETS
 FILLERS = 8
 PORT_LINE_BASE = 100
+# Each cluster holds two time-critical reads at once
+TWO_FOR_EVERY_CLUSTER = 0xAA
+TC_LIMITS = {cluster: 2 for cluster in range(4)}
 
 # The best-effort read of AXI port 3 is eligible when slot 23 starts. The
 # answers of the back-invalidations are moved across that cycle, because
@@ -132,7 +136,8 @@ async def test_latency_best_effort_turn(dut):
     env = await start(dut, regions=regions(), seed=471, watchdog=80_000)
     env.track_model = False
     await env.regs.write(SNOOP_TIMEOUT, CONTRACT)
-    checker = LatencyChecker(env, terms=RAISED)
+    await env.regs.write(TC_ENTRIES, TWO_FOR_EVERY_CLUSTER)
+    checker = LatencyChecker(env, terms=RAISED, tc_entries=TC_LIMITS)
     await checker.program_bounds(env.model.regions)
     held = HeldAnswers()
     for agent in env.clusters:
@@ -205,7 +210,7 @@ async def test_latency_best_effort_turn(dut):
 
     # Report
     region = env.model.region_for(best_effort_line(PORT_LINE_BASE))[1]
-    bound = line_bound(REQUESTER, region, reset_table(), env.model.regions, terms=RAISED)
+    bound = line_bound(REQUESTER, region, reset_table(), env.model.regions, terms=RAISED, tc_entries=TC_LIMITS)
     longest = max(latencies.values())
     env.log.info(f"AXI port {PORT} best-effort read alone {alone} cycles, next to the held back-invalidations "
                  f"{latencies} by answer offset from slot {PORT_SLOT}, bound {bound}")

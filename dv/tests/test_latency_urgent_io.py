@@ -5,7 +5,7 @@ import random
 import cocotb
 
 from lib.axi_bursts import attach
-from lib.bounds import contenders
+from lib.bounds import time_critical_transactions
 from lib.latency import EngineLoad, LatencyChecker, saturate
 from lib.registers import ALL_REQUESTERS, CLUSTERS, IO_PORTS, RegionSetting
 from lib.steps import SHARED_BASE, SHARED_LIMIT, final_image, shared_line, start
@@ -24,17 +24,18 @@ def regions():
 
 @cocotb.test()
 async def test_latency_urgent_io(dut):
-    """One time-critical region holds every requester, so all 16 entries
-    are urgent. The clusters work on some of its lines, every AXI port keeps
-    16 bursts in flight on lines of its own there, and the engine cleans the
-    clusters' lines. Every requester stays within the bound that counts the
-    AXI ports as urgent contenders and as predecessors on a line."""
+    """One time-critical region holds every requester, so every reserved
+    entry can hold a time-critical transaction, within TC_ENTRIES (1 for
+    every cluster at reset). The clusters work on some of its lines, every
+    AXI port keeps 16 bursts in flight on lines of its own there, and the
+    engine cleans the clusters' lines. Every requester stays within the
+    bound that counts the AXI ports as time-critical contenders and as
+    predecessors on a line."""
     env = await start(dut, regions=regions(), seed=151, watchdog=CYCLES + 40_000)
     env.track_model = False
-    counts = contenders(env.model.regions)
-    urgent_entries, urgent_rounds = counts.entries, counts.rounds
-    if urgent_entries != 16:
-        env.fail(f"the region table gives {urgent_entries} urgent entries, not all 16")
+    transactions = time_critical_transactions(env.model.regions)
+    if transactions != 9:
+        env.fail(f"the region table gives {transactions} time-critical transactions, not 9")
     checker = LatencyChecker(env)
     await checker.program_bounds(env.model.regions)
     lines = [shared_line(3000 + index) for index in range(CLUSTER_LINES)]
@@ -48,7 +49,7 @@ async def test_latency_urgent_io(dut):
     for task in tasks:
         await task
 
-    env.log.info(f"urgent entries {urgent_entries}, urgent rounds {urgent_rounds}, "
+    env.log.info(f"time-critical transactions {transactions}, "
                  f"cluster requests {[traffic.requests for traffic in clusters]}, "
                  f"AXI bursts {[traffic.done for traffic in io]}, engine commands {engine.done}")
     if any(traffic.requests < 50 for traffic in clusters) or any(traffic.done < 50 for traffic in io):

@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
+from lib.admission import TC_ENTRIES
 from lib.bounds import line_terms, slot_wait
 from lib.cluster_agent import SNOOP_CONTRACT, SnoopPlan
 from lib.latency import CLUSTER_ELIGIBLE, LatencyChecker, line_bound, reset_table
@@ -20,6 +21,10 @@ FILTER_SETS = 512
 MEASURED = 0
 PREDECESSORS = (1, 2, 3)
 REQUIRED_BOUND = 384
+# The measured read becomes eligible behind a time-critical read of its own
+# cluster, so the case needs two time-critical entries for cluster 0
+TWO_FOR_EVERY_CLUSTER = 0xAA
+TC_LIMITS = {cluster: 2 for cluster in range(4)}
 COMPACK_CONTRACT = 8
 
 # Pin cycles of the requests relative to the start of the frame. The
@@ -138,7 +143,8 @@ async def test_latency_worst_case(dut):
     on the chain goes to DRAM."""
     env = await start(dut, regions=regions(), seed=58, watchdog=60_000)
     env.track_model = False
-    checker = LatencyChecker(env)
+    await env.regs.write(TC_ENTRIES, TWO_FOR_EVERY_CLUSTER)
+    checker = LatencyChecker(env, tc_entries=TC_LIMITS)
     chain_line = shared_line(CHAIN_INDEX)
     fillers = [shared_line(CHAIN_INDEX + FILTER_SETS * index) for index in range(1, 8)]
     evicting = shared_line(CHAIN_INDEX + FILTER_SETS * 8)
@@ -264,8 +270,9 @@ async def test_latency_worst_case(dut):
     region = env.model.region_for(chain_line)[1]
     eligible = first + ELIGIBLE
     latency = measured.end_cycle - 1 - eligible
-    bound = line_bound(MEASURED, region, reset_table(), env.model.regions, write_data=False)
-    terms = line_terms(MEASURED, region, env.model.regions, slot_wait(reset_table(), MEASURED), write_data=False)
+    bound = line_bound(MEASURED, region, reset_table(), env.model.regions, write_data=False, tc_entries=TC_LIMITS)
+    terms = line_terms(MEASURED, region, env.model.regions, slot_wait(reset_table(), MEASURED), write_data=False,
+                       tc_entries=TC_LIMITS)
     env.log.info(f"frame starts in cycle {first}, cluster {MEASURED} eligible in cycle {eligible}")
     env.log.info(f"  engine clean of L snoops cluster 3 in cycle {engine[0].cycle}, answered "
                  f"{engine[0].response_cycle}, done interrupt in cycle {maint.watch.cycle}")

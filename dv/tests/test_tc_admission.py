@@ -9,7 +9,8 @@ from model.encodings import Err, Req, line_of
 
 TC_ENTRIES = 0x030
 REGION_BUSY = 0x034
-TC_ENTRIES_RESET = 0xAA
+TC_ENTRIES_RESET = 0x55
+TWO_FOR_EVERY_CLUSTER = 0xAA
 CLUSTER = 0
 
 # Region 0 of the standard map is time-critical
@@ -93,8 +94,9 @@ async def test_tc_admission(dut):
     expect_equal(env, "TC_ENTRIES after writing 0 to every field", await regs.read(TC_ENTRIES),
                  TC_ENTRIES_RESET)
     await regs.write(TC_ENTRIES, 0x5B)
-    expect_equal(env, "TC_ENTRIES after a mixed write", await regs.read(TC_ENTRIES), 0x5A)
-    await regs.write(TC_ENTRIES, TC_ENTRIES_RESET)
+    expect_equal(env, "TC_ENTRIES after a mixed write", await regs.read(TC_ENTRIES),
+                 0x58 | (TC_ENTRIES_RESET & 0x3))
+    await regs.write(TC_ENTRIES, TWO_FOR_EVERY_CLUSTER)
     expect_equal(env, "REGION_BUSY while idle", await regs.read(REGION_BUSY), 0)
 
     # Both reserved entries hold time-critical reads. Every other requester
@@ -121,7 +123,7 @@ async def test_tc_admission(dut):
     await settle(env, held + [other])
     await region_busy_clears(env, held + [other])
 
-    # At the reset value, two time-critical reads of the cluster run at once
+    # At 2, two time-critical reads of the cluster run at once
     held = await held_reads(env, [shared_line(7)])
     second = agent.request(Req.READ_SHARED, shared_line(8))
     await second.answered.wait()
@@ -129,7 +131,7 @@ async def test_tc_admission(dut):
     await settle(env, held + [second])
 
     # At 1, the second time-critical read waits for the first to retire
-    await regs.write(TC_ENTRIES, TC_ENTRIES_RESET & ~0x3 | 0x1)
+    await regs.write(TC_ENTRIES, TWO_FOR_EVERY_CLUSTER & ~0x3 | 0x1)
     held = await held_reads(env, [shared_line(9)])
     second = agent.request(Req.READ_SHARED, shared_line(10))
     await second.answered.wait()

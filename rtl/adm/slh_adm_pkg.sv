@@ -9,7 +9,7 @@ package slh_adm_pkg;
   // How many reserved entries of a cluster may hold time-critical work, 1 or 2
   typedef logic [1:0] tc_limit_t;
 
-  localparam tc_limit_t TcLimitReset = 2'd2;
+  localparam tc_limit_t TcLimitReset = 2'd1;
 
   typedef logic [NumRegions-1:0] region_mask_t;
 

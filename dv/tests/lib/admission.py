@@ -13,7 +13,7 @@ from .registers import IDLE_SLOTS, RECLAIMED_SLOTS
 
 REGION_BUSY = 0x034
 TC_ENTRIES = 0x030
-TC_ENTRIES_RESET = 0xAA
+TC_ENTRIES_RESET = 0x55
 COUNTER_MASK = 0xFFFF_FFFF
 # Cap on the branches the model follows at once, far above what a round needs
 MAX_STATES = 20_000

@@ -105,8 +105,8 @@ def swap_wait(old, new, requester):
     return max(waits, default=None)
 
 
-# TC_ENTRIES at reset: two time-critical transactions for every cluster
-RESET_TC_ENTRIES = 2
+# TC_ENTRIES at reset: one time-critical transaction for every cluster
+RESET_TC_ENTRIES = 1
 
 
 def time_critical_hosts(regions):
@@ -128,24 +128,33 @@ def own_urgent(requester, regions, build=HN, tc_entries=None):
 
 
 @dataclass(frozen=True)
-class Contenders:
-    entries: int
-    rounds: int
-    addresses: int
-    transactions: int
+class Uses:
+    """Requests one transaction makes at each resource while every contract
+    holds (Arbitration after admission, Grants ahead): its own, those of the
+    back-invalidation it starts, and those of one back-invalidation it gives
+    its key to as the oldest waiter, with the starting entry's own SLC
+    accesses that go with that key."""
+    buffer: int
+    lookup: int
+    round: int
+    slc: int
+    address: int
+    queue: int
 
 
-def contenders(regions, build=HN, tc_entries=None):
-    """uE, uR, uA and uT (Contenders), counted from the host masks of the
-    time-critical regions and the fields of TC_ENTRIES."""
-    hosts = time_critical_hosts(regions)
-    own = set()
-    for requester, entries in build.reserved.items():
-        if (hosts >> requester) & 1:
-            own.update(entries)
-    transactions = sum(own_urgent(requester, regions, build, tc_entries) for requester in build.reserved)
-    return Contenders(len(own | set(build.cluster_entries)), transactions + len(build.cluster_entries),
-                      transactions, transactions)
+def transaction_uses(build=HN):
+    if not build.cluster_entries:
+        return Uses(buffer=1, lookup=3, round=1, slc=2, address=1, queue=1)
+    # Own: access, retried access, drop; one round; SLC read and write; one
+    # write. Started back-invalidation: one of each. Inherited: one of each,
+    # and two SLC accesses of the starting entry.
+    return Uses(buffer=1, lookup=3 + 1 + 1, round=1 + 1 + 1, slc=2 + 1 + (1 + 2), address=1,
+                queue=1 + 1 + 1)
+
+
+def time_critical_transactions(regions, build=HN, tc_entries=None):
+    """uT: the time-critical transactions in flight at most."""
+    return sum(own_urgent(requester, regions, build, tc_entries) for requester in build.reserved)
 
 
 @dataclass(frozen=True)
@@ -160,38 +169,60 @@ class Waits:
 
 
 def turns(count, terms=TERMS):
-    """b(n): best-effort turns that fall into n urgent grants."""
+    """b(n): best-effort turns that fall into n time-critical grants."""
     return 1 + max(count, 0) // terms.urgent_run
 
 
-def urgent_grants(count, terms=TERMS):
-    """Grants ahead of an urgent request among count urgent contenders."""
-    others = max(count - 1, 0)
-    return others + turns(others, terms)
+def urgent_wait(ahead, terms=TERMS):
+    """Grants before a time-critical request with ahead time-critical
+    grants before it."""
+    return ahead + turns(ahead, terms)
+
+
+def relaxed_wait(ahead, any_urgent, terms=TERMS):
+    """Grants before a best-effort request with ahead best-effort grants
+    before it, each after a run of time-critical grants."""
+    return (terms.urgent_run + 1) * (ahead + 1) - 1 if any_urgent else ahead
+
+
+def urgent_slc_wait(ahead, terms=TERMS):
+    """The smallest W with W = n + b(n) and n = ahead + 16 + W // 8: every
+    victim read goes first, one of each other entry and one of each
+    transaction admitted during the wait, at most one a slot."""
+    wait = 0
+    while True:
+        following = urgent_wait(ahead + NUM_ENTRIES + wait // SLOT_CYCLES, terms)
+        if following == wait:
+            return wait
+        wait = following
 
 
 def class_waits(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
     """The waits of one class at the shared resources (Waits of each
-    class). Every entry can make an urgent victim read at the SLC data
-    port. A best-effort request waits for 8 urgent grants before each grant
-    of another entry where any request can be urgent there. A tracker write
-    also waits for a victim of its own line still in the victim path."""
-    counts = contenders(regions, build, tc_entries)
-    slc = urgent_grants(NUM_ENTRIES, terms)
-    victim = slc + 1
+    class) under time-critical-then-oldest order. A time-critical request
+    waits for the uses of the other uT - 1 time-critical transactions, which
+    can all be older. A best-effort request waits for the uses of every
+    other entry's transaction, with a run of time-critical grants before each
+    where time-critical work can exist. Every victim read is time critical.
+    A tracker write also waits for a victim of its own line still in the
+    victim path."""
+    uses = transaction_uses(build)
+    transactions = time_critical_transactions(regions, build, tc_entries)
+    victim = urgent_wait(NUM_ENTRIES - 1, terms) + 1
     if urgent:
-        grants = urgent_grants(counts.entries, terms)
-        transactions = urgent_grants(counts.transactions, terms)
-        return Waits(transactions, 2 * grants + 1, urgent_grants(counts.rounds, terms), slc,
-                     2 * (transactions + 1), grants + terms.victim_path, victim)
-    others = NUM_ENTRIES - 1
-    best_effort = (terms.urgent_run + 1) * (others + 1) - 1
+        older = max(transactions - 1, 0)
+        return Waits(urgent_wait(older * uses.buffer, terms), 2 * urgent_wait(older * uses.lookup, terms) + 1,
+                     urgent_wait(older * uses.round, terms), urgent_slc_wait(older * uses.slc, terms),
+                     2 * (urgent_wait(older * uses.address, terms) + 1),
+                     urgent_wait(older * uses.queue, terms) + terms.victim_path, victim)
+    older = NUM_ENTRIES - 1
+    any_urgent = transactions > 0
 
-    def grants(count):
-        return best_effort if count else others
-    entries = grants(counts.entries)
-    return Waits(grants(counts.transactions), 2 * entries + 1, grants(counts.rounds), best_effort,
-                 2 * (grants(counts.transactions) + 1), entries + terms.victim_path, victim)
+    def grants(per_transaction):
+        return relaxed_wait(older * per_transaction, any_urgent, terms)
+    return Waits(grants(uses.buffer), 2 * grants(uses.lookup) + 1, grants(uses.round),
+                 relaxed_wait(older * uses.slc, True, terms), 2 * (grants(uses.address) + 1),
+                 grants(uses.queue) + terms.victim_path, victim)
 
 
 def channel_wait(urgent, requester, regions, build=HN, terms=TERMS, tc_entries=None):
@@ -249,12 +280,15 @@ def hold_paths(waits, channel, terms=TERMS):
     return Hold(settle, settle_data, service, service_data, hold, max((service,) + paths(settle)))
 
 
-def back_invalidation(regions, build=HN, terms=TERMS, tc_entries=None):
-    """B, always of the urgent class, or 0 where nothing can back-invalidate."""
+def back_invalidation(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
+    """B of a back-invalidation of the class, or 0 where nothing can
+    back-invalidate. One ahead of a transaction has the class and age of its
+    oldest waiter, whose region is the transaction's own. Its SLC write can
+    wait one more grant for its entry's own SLC read."""
     if not build.cluster_entries:
         return 0
-    waits = class_waits(True, regions, build, terms, tc_entries)
-    return (waits.round + terms.snoop_round + waits.lookup + terms.lookup + max(waits.slc, waits.queue)
+    waits = class_waits(urgent, regions, build, terms, tc_entries)
+    return (waits.round + terms.snoop_round + waits.lookup + terms.lookup + max(waits.slc + 1, waits.queue)
             + terms.write)
 
 
@@ -294,7 +328,7 @@ def line_terms(requester, region, regions, wait, build=HN, terms=TERMS, write_da
     maintenance = 0
     if (hosts >> build.maintenance) & 1 and requester != build.maintenance:
         maintenance = hold(build.maintenance).maintenance_hold
-    back = back_invalidation(regions, build, terms, tc_entries) if region.shareable else 0
+    back = back_invalidation(urgent, regions, build, terms, tc_entries) if region.shareable else 0
     if requester == build.maintenance:
         service = own.maintenance_hold
     else:
@@ -354,7 +388,7 @@ def retire_allowance(requester, regions, build=HN, terms=TERMS, tc_entries=None)
         return hold_paths(waits, longest_channel(urgent, regions, build, terms, tc_entries), terms).hold
     classes = {bool(region.time_critical) for region in reachable} or {True, False}
     if requester in build.reserved and set(build.reserved[requester]) & set(build.cluster_entries):
-        lookup = class_waits(True, regions, build, terms, tc_entries).lookup
+        lookup = max(class_waits(urgent, regions, build, terms, tc_entries).lookup for urgent in (True, False))
         return (lookup + terms.lookup + max(hold(True), hold(False))
-                + back_invalidation(regions, build, terms, tc_entries))
+                + max(back_invalidation(urgent, regions, build, terms, tc_entries) for urgent in (True, False)))
     return max(hold(urgent) for urgent in classes)

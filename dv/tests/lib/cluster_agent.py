@@ -396,8 +396,21 @@ class ClusterAgent:
             data=answer.data is not None, pass_dirty=answer.pass_dirty, snoop=snoop))
         if answer.data is not None:
             start = earliest if plan.exact else max(cycle + 1, earliest + self.rng.randint(-1, 1))
+            if not plan.exact:
+                start = self.clear_of_fixed(start, cycle)
             self.transfers.append(Transfer(DatKind.SNOOP, snoop_id, answer.data, start, deadline - 3,
                                            snoop=snoop))
+
+    def clear_of_fixed(self, start, cycle):
+        """A line started within four cycles of a transfer that must start in
+        one exact cycle could not meet both deadlines, so it goes before that
+        transfer where there is time, and otherwise after it."""
+        for other in [self.current_transfer] + self.transfers:
+            fixed = other is not None and other.earliest == other.deadline
+            if fixed and abs(start - other.earliest) < BEATS_PER_LINE:
+                before = other.earliest - BEATS_PER_LINE
+                start = before if before > cycle else other.earliest + BEATS_PER_LINE
+        return start
 
     def cancel_queued(self, txn):
         """A queued write-back whose line a snoop reaches first is dropped, and

@@ -11,7 +11,8 @@ from model.encodings import FIRST_IO_REQUESTER, MAINT_REQUESTER, NUM_CLUSTERS, N
     line_of
 from model.maint_model import MaintOp
 
-from .bounds import PORT_DECODE, TERMS, line_bound, register_bound, reset_table, retire_allowance
+from .bounds import PORT_DECODE, RESET_TC_ENTRIES, TERMS, enabled, line_bound, register_bound, reset_table, \
+    retire_allowance
 from .burst_traffic import BurstTraffic
 from .env import SEED_STRIDE
 from .maint import DONE, Maintenance, by_address
@@ -206,8 +207,9 @@ class LatencyChecker:
     of a line in one of write_queue_regions includes Wp. terms carries the
     contracts the test programs, when they differ from the reset values."""
 
-    def __init__(self, env, table=None, write_queue_regions=(), terms=TERMS):
+    def __init__(self, env, table=None, write_queue_regions=(), terms=TERMS, tc_entries=None):
         self.env = env
+        self.tc_entries = tc_entries
         self.table = reset_table() if table is None else list(table)
         self.write_queue_regions = set(write_queue_regions)
         self.terms = terms
@@ -249,12 +251,17 @@ class LatencyChecker:
         regions = self.env.model.regions
         index, region = self.env.model.region_for(line)
         if region is None or not (region.host_mask >> requester) & 1:
-            return line_bound(requester, None, self.table, regions, terms=self.terms)
+            return line_bound(requester, None, self.table, regions, terms=self.terms, tc_entries=self.tc_entries)
         return line_bound(requester, region, self.table, regions, terms=self.terms, write_data=write_data,
-                          write_queue=index in self.write_queue_regions)
+                          write_queue=index in self.write_queue_regions, tc_entries=self.tc_entries)
+
+    def time_critical(self, requester, line):
+        region = self.env.model.region_for(line)[1]
+        return (region is not None and enabled(region) and bool(region.time_critical)
+                and bool((region.host_mask >> requester) & 1))
 
     def retire_allowance(self, requester):
-        return retire_allowance(requester, self.env.model.regions, terms=self.terms)
+        return retire_allowance(requester, self.env.model.regions, terms=self.terms, tc_entries=self.tc_entries)
 
     def cluster_rows(self, since):
         """The monitor counts from eligibility to one cycle before the last
@@ -263,13 +270,17 @@ class LatencyChecker:
         beat, which gives the upper limit. For the pin latency we also wait for the
         credits, for the older request to leave the port, and for one of the
         two reserved entries, which an entry frees at most R cycles after its
-        last response beat. A transaction is eligible by the time its own
+        last response beat. A time-critical transaction of a cluster whose
+        TC_ENTRIES field is 1 waits for the entry of its last time-critical
+        transaction instead. A transaction is eligible by the time its own
         request credit comes back, because that marks its admission, so the
         earlier of the two starts is taken."""
         rows = []
         for cluster in self.clusters:
             retire = self.retire_allowance(cluster.cluster)
+            limit = (self.tc_entries or {}).get(cluster.cluster, RESET_TC_ENTRIES)
             ends = []
+            urgent_ends = []
             for index, txn in enumerate(cluster.requests):
                 if txn.end_cycle is None or txn.reset or txn.cancelled:
                     continue
@@ -284,10 +295,15 @@ class LatencyChecker:
                     start = max(start, older + 1) if older is not None else None
                 if len(ends) >= 2 and start is not None:
                     start = max(start, sorted(ends)[-2] + retire)
+                urgent = self.time_critical(cluster.cluster, txn.line)
+                if urgent and limit == 1 and urgent_ends and start is not None:
+                    start = max(start, max(urgent_ends) + retire)
                 admitted = cluster.admitted(index)
                 if admitted is not None:
                     start = admitted if start is None else min(start, admitted)
                 ends.append(txn.end_cycle)
+                if urgent:
+                    urgent_ends.append(txn.end_cycle)
                 end = txn.end_cycle - PIN_DELAY
                 if txn.end_cycle < since:
                     continue
@@ -368,7 +384,7 @@ class LatencyChecker:
         regs = self.env.regs
         for requester in requesters:
             bound = register_bound(requester, regions, self.table, terms=self.terms,
-                                   write_queue_regions=self.write_queue_regions)
+                                   write_queue_regions=self.write_queue_regions, tc_entries=self.tc_entries)
             await regs.write(BOUND + 0x10 * requester, bound or 0)
 
     async def check_monitors(self):
