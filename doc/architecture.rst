@@ -92,12 +92,12 @@ bound, which grows with the number of time-critical transactions that can
 be in flight at once, because every one of them can get ahead of ours at
 every shared resource behind the tracker. With the pool closed to them,
 that number is the reserved entries of the requesters in time-critical host
-masks. ``TC_ENTRIES`` cuts it further. At 1, a cluster keeps at most one
-time-critical transaction in flight, and its second reserved entry is left
-to its best-effort requests. For example, with the four clusters and the
-engine in the time-critical host masks, at most 9 time-critical
-transactions are live at the reset value and at most 5 with every cluster
-at 1.
+masks. ``TC_ENTRIES`` cuts it further. At 1, its reset value, a cluster
+keeps at most one time-critical transaction in flight, and its second
+reserved entry is left to its best-effort requests. For example, with the
+four clusters and the engine in the time-critical host masks, at most 5
+time-critical transactions are live at the reset value and at most 9 with
+every cluster at 2.
 
 The scheduler keeps, per tracker entry, whether it holds a time-critical
 transaction and which region it was admitted under. The first gives each
@@ -141,15 +141,20 @@ also finished.
 The entries share the port buffer read, the lookup pipeline, the snoop
 round issue, the SLC data port and the port into the memory write queue,
 each of which takes one request per cycle. An entry is urgent when its
-region is time critical, and back-invalidation work and SLC victim reads
-are urgent in any entry. Every one of these resources uses the same class
-arbiter (``slh_class_arb``). It grants urgent requests first, round-robin,
-and gives best-effort work a turn after 8 urgent grants in a row, so both
-classes have a bound. The memory port issues DRAM read addresses with it,
-and each requester's response and data channels use it too, where only the
-transaction's own class counts. A data line that has started keeps its
-channel for all four beats. `Latency bound <latency.rst>`_ counts every one
-of these waits.
+region is time critical, and an age matrix records which of any two entries
+was admitted first. Every one of these resources uses the same class
+arbiter (``slh_class_arb``). It grants urgent requests first and the oldest
+admission first within a class, and gives best-effort work a turn after 8
+urgent grants in a row, so both classes have a bound and a transaction
+admitted after ours never gets ahead of ours in its class. A
+back-invalidation runs with the class and age of the entry that started it,
+or of the oldest transaction waiting behind it on the victim line, and
+every SLC victim read is urgent and goes ahead of the other SLC accesses.
+The memory port issues DRAM read addresses with the same arbiter, and each
+requester's response and data channels use it too, where only the
+transaction's own class and age count. A data line that has started keeps
+its channel for all four beats. `Latency bound <latency.rst>`_ counts every
+one of these waits.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~
@@ -293,7 +298,8 @@ Units and files
      - ``slh_assert.svh``
      - Assertion macros used by every module
    * - ``rtl/common``
-     - ``slh_rst_sync``, ``slh_ram_sp``, ``slh_fifo``, ``slh_rr_arb``
+     - ``slh_rst_sync``, ``slh_ram_sp``, ``slh_fifo``, ``slh_rr_arb``,
+       ``slh_class_arb``, ``slh_age_matrix``
      - Reset synchronizer, RAM wrapper and small primitives
    * - ``rtl/port``
      - ``slh_cluster_port``, ``slh_cluster_wb``, ``slh_io_pkg``,

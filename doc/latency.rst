@@ -59,14 +59,14 @@ Terms
      - Service, from release to the cycle the last response beat leaves
        the home. The snoop round, the DRAM read and the SLC read run side by
        side, so only the longest counts.
-     - ``t + 2 + Wch`` (see `Hold paths`_). 112 for an urgent cluster read,
-       123 with write data.
+     - ``t + 2 + Wch`` (see `Hold paths`_). 118 for an urgent cluster read,
+       124 with write data.
    * - ``H``
      - Time one cluster or IO predecessor holds the line, from its release
        to the release of the next transaction on the line. It ends when the
        last response beat has left, CompAck is in, and every SLC write,
        write-queue write and SLC way drop owed for the line is done.
-     - Longest of the four hold paths. 140 for an urgent cluster entry.
+     - Longest of the four hold paths. 171 for an urgent cluster entry.
    * - ``P(r)``
      - Number of other clusters and AXI ports that can reach the line,
        counted from the host mask of its region.
@@ -77,16 +77,18 @@ Terms
        written into the SLC or the write queue. A clean to physical storage
        writes its dirty line into the SLC and into the write queue with two
        grants of its own, so the copy needs no second read of the SLC line.
-     - Longest of ``S`` and the last three hold paths. 129 for an urgent
+     - Longest of ``S`` and the last three hold paths. 165 for an urgent
        entry, or 0 if the engine cannot reach the region.
    * - ``B``
      - One back-invalidation ahead, from its release to the release of the
        transaction behind it. A snoop round to the present clusters, an SLC
        lookup of the victim line, then the dirty data goes into the SLC or
-       the write queue. It is urgent in every entry. Without dirty data it
-       ends with the round, so the figure is then only an upper bound.
-     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5``. 108, or 0 in a
-       private region.
+       the write queue. It has the class and age of the oldest transaction
+       waiting behind it, so its waits are those of our own class. Without
+       dirty data it ends with the round, so the figure is then only an
+       upper bound.
+     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc + 1, Wq) + 5``. 154 in an urgent
+       region, or 0 in a private region.
 
 The components without any wait are the following.
 
@@ -148,131 +150,185 @@ waits ``W...`` are those of the entry's class from the next section.
             t + Wq + 5,                       write into the write queue
             t + Wlkp + 4)                     drop of an unused SLC way
    Hm = max(S, the last three paths of H), with t and S without write data
-   B  = Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5
+   B  = Wrnd + 32 + Wlkp + 3 + max(Wslc + 1, Wq) + 5
 
 The victim read starts right after the lookup, next to the snoop round and
 the DRAM read, and the fill that overwrites the victim's way waits for it.
 A fill that gets no data gives its way back with a second lookup, which is
 the last path.
 
+The SLC write of a back-invalidation can wait one grant more than ``Wslc``,
+for the SLC read of its own entry, which the entry offers first.
+
 For example, an urgent cluster write-back in the example of the next
-section has ``t`` = 27 + 3 + max(22 + 32, 22 + 46, 17 + 4) + 10 + 1 = 109
-and ``S`` = 109 + 2 + 12 = 123. Its hold paths are 135, 131, 133 and 140,
-so ``H`` = 140 and the drop of an unused way sets it.
+section has ``t`` = 47 + 3 + max(14 + 32, 12 + 46, 52 + 4) + 5 + 1 = 114
+and ``S`` = 114 + 2 + 8 = 124. Its hold paths are 136, 171, 139 and 165,
+so ``H`` = 171 and the victim read followed by the SLC write sets it.
 
 Arbitration after admission
 ---------------------------
 
-Every tracker entry has a class. It is urgent when the region of its
-transaction is time critical (``REGION_CTRL.time_critical`` at its region
-lookup), and best-effort otherwise. The work of a back-invalidation (its
-snoop round, its SLC lookup, its SLC write and its write into the memory
-write queue) is urgent in every entry, because a time-critical transaction
-can wait behind the back-invalidation on the victim line (design review
-RV2-9).
+Every tracker entry has a class. It is urgent (time critical) when the
+region of its transaction is time critical (``REGION_CTRL.time_critical``
+at its region lookup), and best-effort otherwise. Every entry also has an
+age: an age matrix over the 16 entries (``slh_age_matrix``) records, for
+every pair, which of the two was admitted first. An admission makes the new
+entry younger than every other entry, so the matrix is always a strict total
+order, and assertions check that in every test.
 
-Five resources of the tracker share one kind of arbiter: the port buffer
-read, the lookup pipeline, the snoop round issue, the SLC data port and the
-port into the memory write queue. The memory port issues DRAM read
-addresses with the same arbiter, and each requester's response and data
-channels use it too. It grants urgent requests first, round-robin among
-themselves, so while an urgent request waits, every other urgent requester
-is granted at most once ahead of it. After 8 urgent grants in a row with a
-best-effort request waiting, the next grant goes to the best-effort class,
-so best-effort work cannot starve. Each class keeps a round-robin pointer of
-its own. A best-effort turn that moved a shared pointer could let an urgent
-requester in twice ahead of a waiting one. A stalled grant keeps its turn.
+Seven kinds of resource share one kind of arbiter (``slh_class_arb``): the
+port buffer read, the lookup pipeline, the snoop round issue, the SLC data
+port and the port into the memory write queue in the tracker, the DRAM read
+address in the memory port, and each requester's response and data channels.
+Every request carries a class and an age. The arbiter grants urgent requests
+first and, within the class, the request with the oldest age, and the lower
+entry number between two requests of one age. After 8 urgent grants in a
+row with a best-effort request waiting, the next grant goes to the oldest
+best-effort request. A turn that is due stays due until its grant is taken,
+and a stalled grant keeps its place, because the order only changes when an
+older request arrives. So a transaction admitted after ours is never granted
+ahead of ours in its class at any resource. The property is proved on the
+arbiter and the age matrix (``formal/class_arb``) and asserted in every
+arbiter and at the entry arbiters of the tracker.
 
-At the SLC data port every victim read is urgent, whatever the class of its
-entry. A time-critical read of the victim line waits until the victim is in
-the victim buffer, so a best-effort victim read would put best-effort time
-into an urgent wait. A victim read is also not offered while the victim
-buffer is full, because a refused victim read would hold every other SLC
-access behind the write queue.
+Requests that are not a transaction's own work get their class and age as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Request
+     - Class and age
+   * - Back-invalidation work (its snoop round, its SLC lookup of the dirty
+       line and its write into the SLC or the write queue)
+     - Those of the entry that started it. Once a transaction waits behind
+       it on the victim line, those of the oldest such waiter, kept while
+       the back-invalidation holds the line. Waiters only join at the back,
+       so the oldest waiter never changes once there is one.
+   * - Own SLC accesses of an entry that holds a back-invalidation
+     - The more urgent of its own key and the back-invalidation's, because
+       the entry offers its own SLC read ahead of the dirty line's write and
+       would otherwise hold that write at its own class
+   * - SLC victim read
+     - Urgent, and ahead of every other SLC access, oldest entry first among
+       the victim reads. A read of the victim line waits until the victim is
+       in the buffer (design review DR-20).
+   * - Victim buffer's write into the write queue
+     - Urgent and older than every entry. It has a queue port of its own and
+       enters in the cycle it reaches the buffer, beside a tracker write.
+
+A back-invalidation that takes a waiter's class can raise best-effort work
+to urgent, for example when a best-effort AXI fill's filter allocation
+evicts a line that a time-critical cluster read then waits for. Its age is
+the waiter's, so a waiter's transaction only ever waits at a resource for
+work that is older than itself or counted below.
+
+A victim read is not offered while the victim buffer is full, because a
+refused victim read would hold every other SLC access behind the write
+queue.
 
 The memory write queue never refuses a line, so a tracker write waits only
 for its grant at the port and for a victim of its own line that is still on
 its way from the SLC. The queue keeps its lines in order on one write ID,
 and the writes of one line are never at the port together, because an entry
-hands its line on only after its write is in the queue. So an urgent write
-that passes an older best-effort write at the port never reorders the writes
-of a line (design review RV2-10).
+hands its line on only after its write is in the queue. So a write that
+passes another at the port never reorders the writes of a line (design
+review RV2-10).
 
-A port buffer read and a DRAM read address are urgent when their
-transaction is time critical. Back-invalidations read neither, so only the
-time-critical transactions contend in the urgent class there.
-
-On a requester's data channel the time-critical entries go first, and a
-line that has started finishes its four beats. Time-critical transactions
-sit only in the reserved entries of their own requester, so an urgent line
-waits for at most the started line, one line of each other time-critical
-entry of the same requester and one best-effort turn. The dataless
-response channel works the same way, one response per cycle.
+No resource is held while its holder waits for another. The lookup holds a
+stalled request only while the set write-back buffer drains, which needs no
+other resource. The SLC data port refuses only victim reads, and only while
+the victim buffer is full, and those sit out. DRAM takes an offered read
+address within its acceptance rule, the snoop round issue and the port
+buffer read take every grant, and the response and data channels always
+accept, a started line sending one beat every cycle. The write-queue port
+is the one place where a granted write waits: while a victim of its own
+line is in the SLC victim path, for at most the 6 cycles below, and the
+victim path never waits for anything.
 
 Contenders
 ~~~~~~~~~~
 
-The waits of the urgent class depend on how many requests can be urgent at
-once, and we count them from the host masks of the time-critical regions.
-A time-critical transaction is admitted only into a reserved entry of its
-own requester, and a cluster holds at most ``TC_ENTRIES`` of them, so the
-time-critical transactions in flight are at most ``uT``: the cluster's
-field of ``TC_ENTRIES`` for each cluster in a time-critical host mask, and
-one for each AXI port and for the engine in such a mask. Back-invalidation
-work is urgent in any entry that can hold a cluster read (0 to 7 and the
-pool in the hn build), because any of those can start one.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 50 40
-
-   * - Count
-     - Urgent contenders
-     - Resources
-   * - ``uT``
-     - Time-critical transactions
-     - Port buffer read, DRAM read address
-   * - ``uE``
-     - Entries that can hold a time-critical transaction or start a
-       back-invalidation
-     - Lookup, write-queue port
-   * - ``uR``
-     - ``uT`` own rounds and one back-invalidation round for every entry
-       that can hold a cluster read
-     - Snoop round issue
-   * - ``uC(r)``
-     - The time-critical transactions ``r`` itself can hold
-     - Response and data channels of ``r``
-   * - 16
-     - Every entry, because every victim read is urgent
-     - SLC data port
+The waits of the urgent class depend on how many time-critical
+transactions can be in flight at once, and we count them from the host
+masks of the time-critical regions. A time-critical transaction is admitted
+only into a reserved entry of its own requester, and a cluster holds at most
+``TC_ENTRIES`` of them, so the time-critical transactions in flight are at
+most ``uT``: the cluster's field of ``TC_ENTRIES`` for each cluster in a
+time-critical host mask, and one for each AXI port and for the engine in
+such a mask. ``uC(r)`` counts those that requester ``r`` itself can hold.
 
 For example, with one time-critical region whose host mask holds the four
-clusters and the engine, ``uT`` is 4 x 2 + 1 = 9 at the reset value of
-``TC_ENTRIES``. The hn build then has ``uE`` = 12 (entries 0 to 7, 12 and 13
-to 15), ``uR`` = 9 + 11 = 20, and ``uC`` = 2 for a cluster and 1 for the
-engine. With ``TC_ENTRIES`` at 1 for every cluster, ``uT`` = 5, ``uR`` = 16
-and ``uC`` = 1. Without a time-critical region the hn build still has ``uE``
-= 11 and ``uR`` = 11 from the back-invalidations.
+clusters and the engine, ``uT`` is 4 x 1 + 1 = 5 at the reset value of
+``TC_ENTRIES``, and ``uC`` = 1 for a cluster and for the engine. With
+``TC_ENTRIES`` at 2 for every cluster, ``uT`` = 9 and ``uC`` = 2 for a
+cluster.
 
 The term checks take ``TC_ENTRIES`` as it is programmed. After a field is
 lowered they keep the old value until the tracker has been empty for a
 cycle, because time-critical transactions admitted under the old value can
 still be in flight.
 
-Waits of each class
-~~~~~~~~~~~~~~~~~~~
+Grants ahead
+~~~~~~~~~~~~
 
-An urgent request waits for one grant of every other urgent requester,
-``n = uE - 1`` at the lookup and the write-queue port, ``nT = uT - 1`` at
-the port buffer read and the DRAM read address, ``nR = uR - 1`` at the round
-issue and 15 at the SLC data port, plus the best-effort turns that fall into
-that time, ``b(n) = 1 + floor(n / 8)``. A best-effort request waits for one
-grant of each other entry (``m`` = 15) and for 8 urgent grants before each
-of those and before its own, so ``g = 9 * (m + 1) - 1`` = 143 grants. At an
-arbiter where no request can be urgent, ``g = m``. Without a time-critical
-region that holds for the port buffer read and the DRAM read address in the
-hn build, and for every arbiter but the SLC data port in the pool build.
+While a request waits, an older request of its class is granted ahead of it
+once for every request that the older transaction makes there, because an
+older entry that comes back keeps its age. The count is therefore per use,
+not per entry. One transaction makes these requests at most, while every
+contract holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Resource
+     - Own requests
+     - Back-invalidation it starts
+   * - Port buffer read
+     - 1
+     - 0
+   * - Lookup
+     - 3 (the access, an access retried behind a back-invalidation, the
+       drop of an unused way)
+     - 1 (the SLC lookup of the dirty line)
+   * - Snoop round issue
+     - 1
+     - 1
+   * - SLC data port, besides the victim read
+     - 2 (a read and a write)
+     - 1
+   * - Write-queue port
+     - 1
+     - 1
+   * - DRAM read address
+     - 1
+     - 0
+
+An older transaction of the class can also be the oldest waiter of one
+back-invalidation, whose work then goes with its key, and at the SLC data
+port so do up to two own accesses of the entry that started it. So one older
+transaction brings at most ``k`` requests: 1 at the port buffer read and the
+DRAM read address, 3 + 1 + 1 = 5 at the lookup, 3 at the round issue and the
+write-queue port, and 2 + 1 + 1 + 2 = 6 at the SLC data port. The pool build
+has no back-invalidation, so there ``k`` is 1, 3, 1, 2 and 1.
+
+An urgent request waits for the requests of at most ``uT - 1`` older
+time-critical transactions, ``n = (uT - 1) * k``, and for the best-effort
+turns that fall among them, ``b(n) = 1 + floor(n / 8)``. At the SLC data
+port it also waits for every victim read, older or not: one of each of the
+other 15 entries and one of every transaction admitted while it waits,
+which is at most one per 8-cycle slot. That wait is the smallest ``W`` with
+``W = v + b(v)`` and ``v = n + 16 + floor(W / 8)``. A victim read itself
+waits only for older victim reads, 15 at most, and for their turns.
+
+A best-effort request waits for the requests of every older best-effort
+transaction, at most one in each other entry, so ``m = 15 * k``, and for 8
+urgent grants before each of those and before its own, ``g = 9 * (m + 1) -
+1`` grants. Where no request can be urgent, ``g = m``. That holds in a
+region table without a time-critical region at every arbiter but the SLC
+data port, whose victim reads are always urgent.
 
 .. list-table::
    :header-rows: 1
@@ -283,29 +339,29 @@ hn build, and for every arbiter but the SLC data port in the pool build.
      - Best-effort
      - Urgent, example above
    * - Port buffer read ``Wbuf``
-     - ``nT + b(nT)``
-     - ``g``
-     - 10
+     - ``n + b(n)``, ``k`` = 1
+     - ``g``, 143
+     - 5
    * - Lookup ``Wlkp``
-     - ``2 * (n + b(n)) + 1``
-     - ``2 * g + 1``
-     - 27
+     - ``2 * (n + b(n)) + 1``, ``k`` = 5
+     - ``2 * g + 1``, 1367
+     - 47
    * - Snoop round issue ``Wrnd``
-     - ``nR + b(nR)``
-     - ``g``
-     - 22
+     - ``n + b(n)``, ``k`` = 3
+     - ``g``, 413
+     - 14
    * - SLC data port ``Wslc``
-     - ``15 + b(15)``
-     - ``g``
-     - 17
+     - ``W`` above, ``k`` = 6
+     - ``g``, 818
+     - 52
    * - DRAM read address ``War``
-     - ``2 * (nT + b(nT) + 1)``
-     - ``2 * (g + 1)``
-     - 22
+     - ``2 * (n + b(n) + 1)``, ``k`` = 1
+     - ``2 * (g + 1)``, 288
+     - 12
    * - Tracker write into the write queue ``Wq``
-     - ``n + b(n) + 6``
-     - ``g + 6``
-     - 19
+     - ``n + b(n) + 6``, ``k`` = 3
+     - ``g + 6``, 419
+     - 20
    * - Victim read accepted at the SLC data port ``Wv``
      - ``15 + b(15) + 1``
      - same as urgent
@@ -313,7 +369,7 @@ hn build, and for every arbiter but the SLC data port in the pool build.
    * - Response and data channel ``Wch``
      - ``4 * (uC + b(uC - 1))``, or ``4 * (E - 1)`` where ``uC`` is 0
      - ``8 * (E + uC + 1)``, or ``4 * (E - 1)`` where ``uC`` is 0
-     - 12 for a cluster, 8 for the engine
+     - 8 for a cluster and for the engine
 
 A tracker write also waits while a victim of its own line is still on its
 way from the SLC, which takes at most the 6 cycles of the two read stages
@@ -322,32 +378,30 @@ its first cycle. A lookup costs two cycles, because the filter and tag
 arrays are single-port SRAMs. Every lookup writes its set back through a
 four-deep buffer that drains only in cycles without a read, so back-to-back
 lookups enter one every second cycle. A DRAM read address costs two cycles a
-grant, and one more grant covers a best-effort address already offered,
-which AXI does not allow to be taken back. ``E`` is the number of entries a
+grant, and one more grant covers an address already offered, younger or
+best-effort, which AXI does not allow to be taken back. ``E`` is the number of entries a
 requester can hold: 5 for a cluster, 4 for an AXI port of the hn build, 8
 for an AXI port of the pool build and 4 or 8 for the engine.
 
-A best-effort line on a data channel can also be passed by the urgent
-lines of transactions admitted while it waits. At most one transaction is
-admitted per 8-cycle slot and each has at most one line, so the lines ahead
-are the started line, one of each other entry, the ``uC`` urgent lines
-already there and one per slot, and the wait ``W`` satisfies
-``W <= 4 * (E + uC + 1) + W / 2``. For a best-effort cluster line that is
-64 cycles. Where the requester has no time-critical work the channel is
-plain round-robin.
+On a requester's data channel each entry has at most one line, so an urgent
+line waits for the started line, the lines of the older time-critical
+entries of its requester (``uC - 1``) and one best-effort turn, as before.
+A best-effort line waits for the started line, the older lines of its
+requester, the ``uC`` urgent lines already there and the urgent lines of
+transactions admitted while it waits, at most one per 8-cycle slot, so its
+wait ``W`` satisfies ``W <= 4 * (E + uC + 1) + W / 2``. For a best-effort
+cluster line that is 56 cycles. The dataless response channel works the
+same way, one response per cycle.
 
-Best-effort requesters
-~~~~~~~~~~~~~~~~~~~~~~
-
-A best-effort requester gets its bound from the turn after 8 urgent grants,
-and every urgent wait above counts the turns that can fall into it
-(``b(n)``, 2 at the entry arbiters in the example). A bound from the load
-that the urgent class can offer (admissions come at most one per 8-cycle
-slot) does not hold at the lookup. One urgent transaction can make up to
-four lookups (its access, a back-invalidation's SLC lookup, a drop and a
-retried access), and at two cycles each the urgent class alone can fill the
-pipeline. Counting every entry as urgent instead would add 4 grants to every
-urgent access in the example, against the 2 that the turns cost.
+Compared with round-robin, the order helps where a transaction makes one
+request (the port buffer read, the DRAM read address and the channels),
+because only older time-critical transactions count instead of every
+urgent entry. It costs where a transaction can make several, because an
+older one can come back within our wait. Each use of an older transaction is
+granted ahead of ours once in our whole life, but the term checks bound
+every wait on its own, so the figures above count every use in every wait.
+Best-effort waits grow the most, because up to 15 older best-effort
+transactions are counted with all their uses.
 
 Waits after admission
 ---------------------
@@ -370,23 +424,23 @@ case, so the bound is not yet proven for the traffic that causes it.
        so a hand-over adds no cycle beyond the hold terms.
    * - Port buffer read of write data
      - ``S`` (``Wbuf``)
-     - One shared read port with the class arbiter. 10 cycles for an
+     - One shared read port with the class arbiter. 5 cycles for an
        urgent entry in the example above.
    * - Lookup arbitration
      - ``S``, ``H``, ``Hm``, ``B`` (``Wlkp``)
      - The class arbiter, at two cycles a grant while the set write-back
        buffer drains. This covers many entries released in the same cycle,
-       as after a back-invalidation that several chains wait for. 27
+       as after a back-invalidation that several chains wait for. 47
        cycles.
    * - Snoop round issue slot
      - ``S``, ``Hm``, ``B`` (``Wrnd``)
      - One round per cycle, the class arbiter over the own and
-       back-invalidation rounds of the 16 entries. 22 cycles.
+       back-invalidation rounds of the 16 entries. 14 cycles.
    * - SLC bank
      - ``S`` (SLC read), ``H`` (SLC write) (``Wslc``)
      - One access per cycle with the class arbiter, every victim read
-       urgent. A victim read is not offered while the victim buffer is
-       full, so it never holds another access. 17 cycles.
+       urgent and first. A victim read is not offered while the victim
+       buffer is full, so it never holds another access. 52 cycles.
    * - Room for an SLC victim
      - ``H``, ``Hm`` (``Wv``)
      - None under the slot budget, because the queue takes every victim in
@@ -395,12 +449,12 @@ case, so the bound is not yet proven for the traffic that causes it.
    * - Room in the write queue
      - ``H``, ``Hm``, ``B`` (``Wq``)
      - None under the slot budget. A tracker write waits for its grant at
-       the urgent-first port, 13 cycles. A write that meets a victim of its
+       the class arbiter, 14 cycles. A write that meets a victim of its
        own line in the victim path would wait for it, but the entry that
        evicted the line keeps it until the victim read is granted, and the
        line's next transaction needs its lookup before it can write, by
        which time the victim is in the queue. ``Wq`` still counts the 6
-       cycles of that wait (19 in all), because the queue's room checks
+       cycles of that wait (20 in all), because the queue's room checks
        show it only under the budget.
    * - Victim in the SLC victim buffer
      - ``S`` (DRAM read)
@@ -434,8 +488,8 @@ case, so the bound is not yet proven for the traffic that causes it.
      - The memory port offers one AR at a time with the class arbiter.
        DRAM takes an AR within one cycle of ARVALID (its acceptance rule),
        and every entry has at most one read, so an AR occupies the channel
-       for at most 2 cycles. One more grant covers a best-effort AR already
-       offered. 22 cycles.
+       for at most 2 cycles. One more grant covers an AR already offered.
+       12 cycles.
    * - Return path from the write queue
      - ``S`` (DRAM read)
      - The queue returns a whole line to the tracker in one cycle on a path
@@ -447,8 +501,8 @@ case, so the bound is not yet proven for the traffic that causes it.
    * - Response and data channel of the requester
      - ``S`` (``Wch``)
      - One response and one line at a time per port, time-critical entries
-       first, and a started line finishes. 12 cycles for a time-critical
-       cluster line, 64 for a best-effort one.
+       first, oldest first within a class, and a started line finishes. 8
+       cycles for a time-critical cluster line, 56 for a best-effort one.
 
 The snoop round and CompAck terms hold only while the clusters keep their
 contracts. A cluster that breaks the CompAck contract costs every other
@@ -456,9 +510,10 @@ requester at most its timeout, because the timer releases the line. A late
 snoop answer costs more. The transaction that saw it can put up to four
 lines into the memory write queue instead of two (its dirty data goes to
 memory, and the filter rewrite can start a second back-invalidation), so a
-cluster that keeps answering late can fill the queue. The bounds of the
-other requesters therefore hold only while every cluster keeps its snoop
-contract. The DRAM term holds only while DRAM keeps
+cluster that keeps answering late can fill the queue, and its filter
+rewrite is a lookup that the uses in `Grants ahead`_ do not count. The
+bounds of the other requesters therefore hold only while every cluster
+keeps its snoop contract. The DRAM term holds only while DRAM keeps
 its 40-cycle limit.
 
 Why each term appears once
@@ -497,24 +552,24 @@ time-critical host masks, and never a pool entry. Waiting for a free
 time-critical entry of its own happens before eligibility, so it is not
 part of the measured latency, just like waiting for any reserved entry.
 
-Back-invalidation work does not shrink with it. Every entry that can
-allocate in the filter can start a back-invalidation, pool entries
-included, because a best-effort cluster read in the pool can evict a
-time-critical line, and that work runs urgent. So ``uE`` keeps every entry
-that can hold a cluster read, and only ``uT``, ``uR`` and ``uC`` follow
-``TC_ENTRIES``. Each AXI port in a time-critical host mask adds one urgent
-transaction.
+Back-invalidation work does not add contenders of its own. A
+back-invalidation runs at the class and age of the entry that started it,
+or of the oldest transaction waiting behind it, so urgent back-invalidation
+work is counted with the time-critical transaction it belongs to or waits
+for (`Grants ahead`_). Each AXI port in a time-critical host mask adds one
+time-critical transaction.
 
-Lowering a field of ``TC_ENTRIES`` only removes urgent contenders, so a
-bound computed for the reset value also holds at 1. The table gives the
-first case of the next section for both values.
+``TC_ENTRIES`` resets to 1 for every cluster. Raising a field to 2 only adds
+urgent contenders, and the bound must then be computed for 2. The table
+gives the first case of the next section for both values.
 
 .. list-table::
    :header-rows: 1
 
    * - ``TC_ENTRIES``
      - ``uT``
-     - ``uR``
+     - ``Wlkp``
+     - ``Wslc``
      - ``Wrnd``
      - ``War``
      - ``Wch``
@@ -522,26 +577,28 @@ first case of the next section for both values.
      - ``Hm``
      - ``B``
      - Cluster bound
-   * - 2 for every cluster (reset)
-     - 9
-     - 20
-     - 22
-     - 22
-     - 12
-     - 140
-     - 129
-     - 108
-     - 846
-   * - 1 for every cluster
+   * - 1 for every cluster (reset)
      - 5
-     - 16
-     - 17
+     - 47
+     - 52
+     - 14
      - 12
      - 8
-     - 125
-     - 119
-     - 103
-     - 767
+     - 171
+     - 165
+     - 154
+     - 1022
+   * - 2 for every cluster
+     - 9
+     - 93
+     - 84
+     - 28
+     - 22
+     - 12
+     - 292
+     - 281
+     - 246
+     - 1678
 
 The region is looked up before eligibility, so the admission term ``A`` is
 two cycles (the scheduler's register and the tracker's line compare), and
@@ -558,12 +615,12 @@ slot 31. For the hn build we take a time-critical shareable region of the
 four clusters and the engine, a best-effort shareable region for each AXI
 port that holds the four clusters, that port and the engine, and a private
 region of each AXI port and the engine. With ``TC_ENTRIES`` at reset that
-gives the counts of the example in `Contenders`_ (``uT`` = 9, ``uE`` = 12,
-``uR`` = 20). A cluster in the first region and the engine are urgent there,
+gives the counts of the example in `Contenders`_ (``uT`` = 5). A cluster in
+the first region and the engine are urgent there,
 and the AXI ports are best-effort everywhere. The figures are those of the
 hold paths with the reset contracts (snoop 24, CompAck 8). ``S`` is the one
 with write data, because ``BOUND[r]`` must hold for every transaction of
-the requester. A cluster read alone (``S`` = 112) comes to 11 cycles less.
+the requester. A cluster read alone (``S`` = 118) comes to 6 cycles less.
 
 .. list-table::
    :header-rows: 1
@@ -580,58 +637,62 @@ the requester. A cluster read alone (``S`` = 112) comes to 11 cycles less.
    * - Cluster, time-critical region
      - 63
      - 3
-     - 3 x 140
-     - 129
-     - 108
-     - 123
-     - 846
+     - 3 x 171
+     - 165
+     - 154
+     - 124
+     - 1022
    * - AXI port 0 to 2, best-effort shareable region
      - 63
      - 3
-     - 4 x 1059
-     - 915
-     - 108
-     - 782
-     - 6107
+     - 4 x 3707
+     - 3563
+     - 2639
+     - 2350
+     - 23446
    * - AXI port 3, same region
      - 127
      - 3
-     - 4 x 1059
-     - 915
-     - 108
-     - 782
-     - 6171
+     - 4 x 3707
+     - 3563
+     - 2639
+     - 2350
+     - 23510
    * - AXI port 0 to 2, private region
      - 63
      - 3
      - 0
-     - 915
+     - 3563
      - 0
-     - 782
-     - 1763
+     - 2350
+     - 5979
    * - Maintenance engine, time-critical region
      - 255
      - 3
-     - 4 x 140
+     - 4 x 171
      - 0
-     - 108
-     - 129
-     - 1055
+     - 154
+     - 165
+     - 1261
 
 A predecessor's ``H`` is taken with the longest ``Wch`` of its class over
 the other requesters in the host mask. The best-effort predecessors of an
 AXI port are the clusters, so their ``H`` is taken with a cluster's data
-channel (``E`` = 5, ``uC`` = 2), while the port's own ``S`` uses ``E`` = 4
-and ``uC`` = 0. A best-effort hold is
+channel (``E`` = 5, ``uC`` = 1), while the port's own ``S`` uses ``E`` = 4
+and ``uC`` = 0. The back-invalidation ahead of an AXI port's transaction has
+the port's class, because the port's transaction is its oldest waiter or
+waits behind an older one of the same region. A best-effort hold is
 set by the drop of an unused way, so the longer best-effort channel wait
 does not change it.
 
 In the pool build without a time-critical region there is no
-back-invalidation, ``g`` = 15 at every arbiter but the SLC data port (143
-there, because of the urgent victim reads), ``Wch`` = 28 and ``P`` = 7. That
-gives ``S`` = 227 with write data, ``H`` = 345 and ``Hm`` = 329, and a bound
-of 3037 cycles for AXI ports 0 to 6 and 3101 for port 7, whose fourth slot
-goes to maintenance. A time-critical region changes the counts as above.
+back-invalidation, so ``k`` is 1 everywhere but the lookup (3) and the SLC
+data port (2). Then ``g = m``: 15 at the port buffer read, the round issue,
+the write-queue port and the DRAM read address and 45 at the lookup, and
+278 at the SLC data port, whose victim reads are urgent. With ``Wch`` = 28
+and ``P`` = 7 that gives ``S`` = 422 with write data, ``H`` = 675 and
+``Hm`` = 659, and a bound of 5872 cycles for AXI ports 0 to 6 and 5936 for
+port 7, whose fourth slot goes to maintenance. A time-critical region changes the counts as above.
 
 The table leaves out ``Wp``. A clean to physical storage, from a cluster or
 from the engine, adds ``Wp`` (`Waits after admission`_) to the bound of its
@@ -658,14 +719,21 @@ Missed target
 -------------
 
 The requirement for a cluster in the first case is at most 384 cycles, and
-that stays the target. The sound bound is 846 cycles, so the target is
-missed by 462 cycles. The memory write queue no longer adds a room wait to
-the holds, and what remains is the contention of 12 urgent entries at every
-shared resource and a DRAM read inside every hold of the chain.
+that stays the target. The sound bound is 1022 cycles, so the target is
+missed by 638 cycles. The memory write queue no longer adds a room wait to
+the holds, and what remains is the contention at the shared resources,
+counted in every wait on its own, and a DRAM read inside every hold of the
+chain. Under the time-critical-then-oldest order every use of an older
+transaction is granted ahead of ours at most once over our whole latency,
+so a bound that counted each older transaction once, instead of every wait
+on its own, would be far smaller. The terms and their checks do not count
+that way yet.
 
 The cuts below could close part of the gap. Each estimate is for the first
-case from the hold paths, alone and then on top of the rows above it. None
-of them is built.
+case from the hold paths, alone and then on top of the rows above it, and
+was made with the round-robin arbiter's figures (a bound of 846 cycles at
+``TC_ENTRIES`` 2). They have not been estimated again for the age order.
+None of them is built.
 
 .. list-table::
    :header-rows: 1
@@ -728,13 +796,14 @@ clusters 1, 2 and 3. Every DRAM read takes exactly 40 cycles, every snoop is
 answered at the contract's edge and every CompAck comes after exactly 8
 cycles. The AXI ports keep L out of the SLC until the engine's write of L
 has left the write queue, so every read of L on the chain goes to DRAM, and
-the test checks that it did. ``make test`` measures 288 cycles
-(``MAX_LATENCY``) against a bound of 835 for a read.
+the test checks that it did. The measured read becomes eligible behind a
+time-critical read of its own cluster, so the test sets ``TC_ENTRIES`` to 2
+for every cluster and its bound is the one for 2.
 
 The case reaches every term, but none of them near its figure. The chain
 ahead is admitted during our own slot wait, so ``W`` and the chain overlap
 by about 70 cycles. Each predecessor holds L for about 61 cycles against
-``H`` = 140, because admissions come once per 8-cycle slot and no more than
+``H`` = 292, because admissions come once per 8-cycle slot and no more than
 two releases line up in one cycle, so no wait after release comes near its
 figure. Most of the gap comes from counting every contender at every
 resource at once.
@@ -755,7 +824,7 @@ that becomes eligible one cycle after slot 24 started (cycle 193 of the last
 old frame) finds no more cluster 0 slots in that frame, and its first new
 slot is slot 7 of the next frame, at cycle 256 + 56 = 312. It waits 119
 cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) - 1 = 119 instead of
-63, and the bound for the first case above becomes 902.
+63, and the bound for the first case above becomes 1078.
 
 A requester that owns no slot in the new table has no bound under it. Its
 transactions are admitted only in reclaimed slots.
@@ -773,7 +842,7 @@ Software computes ``BOUND[r]`` from the formula for every requester that
 owns slots.
 
 1. Take ``W(r)`` from the active table.
-2. Count ``uT``, ``uE``, ``uR`` and ``uC`` from the host masks of the
+2. Count ``uT`` and ``uC`` from the host masks of the
    time-critical regions and from ``TC_ENTRIES``, and take the waits of the
    urgent class for a time-critical region and of the best-effort class for
    the others. Before a field of ``TC_ENTRIES`` is raised, every bound is
@@ -891,14 +960,14 @@ the cycle the port can take it:
      - B in cycle ``t_w + 3 + (K + 1) * U(r) + T(N) + 2 + K``. The last ``K``
        cycles are the B responses of other bursts that can go first.
 
-For example, AXI port 0 in a private region has ``L`` = 1763 and ``R`` =
-1059, so ``U`` = 2822 with 16-byte beats. A 256-beat INCR read of 16-byte
+For example, AXI port 0 in a private region has ``L`` = 5979 and ``R`` =
+3707, so ``U`` = 9686 with 16-byte beats. A 256-beat INCR read of 16-byte
 beats is 64 pieces. Alone on the port (``K`` = 0) its last line reaches the
-port at most 63 x 2822 + 1763 = 179,549 cycles after its first piece became
+port at most 63 x 9686 + 5979 = 616,197 cycles after its first piece became
 eligible, and with one other burst outstanding (``K`` = 1) at most 2 x 63 x
-2822 + 1763 = 357,335 cycles. A one-line read of another ID that arrives
-behind it sees ``K`` = 1 and ``T(1)`` = 1763, so its last R beat is on the
-pins at most 4 + 2 x 2822 + 1763 + 2 + 15 + 4 = 7,432 cycles after its AR
+9686 + 5979 = 1,226,415 cycles. A one-line read of another ID that arrives
+behind it sees ``K`` = 1 and ``T(1)`` = 5979, so its last R beat is on the
+pins at most 4 + 2 x 9686 + 5979 + 2 + 15 + 4 = 25,376 cycles after its AR
 handshake, instead of waiting for the 64 pieces.
 
 Measuring at the pins
@@ -931,10 +1000,11 @@ The retire allowance ``R`` covers what an entry still owes after its last
 response beat: CompAck, the rest of its hold, the DRAM read whose data a
 snoop already supplied, and its own back-invalidation. The
 back-invalidation first waits for the victim line's chain, whose entry
-ahead can be of either class. So ``R`` is ``H`` of the entry's class, or
-``Wlkp + 3 + H + B`` with the longer ``H`` of the two classes for an entry
-that can start a back-invalidation. Under the reset table that is 1197
-cycles for a cluster and 1059 for an AXI port. It is a design figure like
+ahead can be of either class, and runs at either class. So ``R`` is ``H``
+of the entry's class, or ``Wlkp + 3 + H + B`` with the longer ``Wlkp``,
+``H`` and ``B`` of the two classes for an entry that can start a
+back-invalidation. Under the reset table that is 7716 cycles for a cluster
+and 3707 for an AXI port. It is a design figure like
 the terms above.
 
 Measured results
