@@ -2,6 +2,7 @@
 
 import cocotb
 
+from lib.admission import TC_ENTRIES
 from lib.maint import BUSY, DONE, MAINT_LINES, BusyOwners, Maintenance, by_address, cluster_table, wait_for_slot, \
     way_walk
 from lib.registers import ALL_REQUESTERS, IDLE_SLOTS, LOCKED_WAYS, RECLAIMED_SLOTS, RegionSetting
@@ -27,6 +28,8 @@ HIGH_WAYS = 0xF0
 WALK_CUT = 8
 IN_FLIGHT = 5
 LATE_SET = SLC_SETS - 8
+# The busy clusters keep two time-critical requests each in flight
+TWO_FOR_EVERY_CLUSTER = 0xAA
 
 
 def owner_lines(cluster):
@@ -46,6 +49,7 @@ async def test_maint_locked_ways_range(dut):
     lines' data fills the SLC and the rest cannot allocate and go to DRAM."""
     env = await start(dut, seed=84, watchdog=80_000)
     regs = env.regs
+    await regs.write(TC_ENTRIES, TWO_FOR_EVERY_CLUSTER)
     maint = Maintenance(env)
     await maint.enable_done_irq()
     lines = [best_effort_line(index) for index in range(COMMAND_LINES)]
