@@ -1,5 +1,7 @@
 # Synthesis of one top for the slow corner: gatesyn tools/synth.tcl TOP FILE_LIST OUT_DIR [NAME=VALUE ..]
 # Libraries, LEF, barred cells and the SDC come from the layout variables of syn/settings.mk.
+# SYNTH_HIERARCHICAL=1 keeps every module as a level of the netlist, for reports by unit.
+# NUM_CORES sets the threads (2 by default).
 
 lassign $argv top file_list out_dir
 set params [lrange $argv 3 end]
@@ -40,9 +42,18 @@ foreach param $params {
   lappend parameter_words -parameter $param
 }
 
+# Logic is still optimized across the kept borders
+if {[info exists ::env(SYNTH_HIERARCHICAL)] && $::env(SYNTH_HIERARCHICAL) == 1} {
+  set_keep_hierarchy -all -across
+}
+
 read_rtl -top $top {*}$includes -define SLH_IHP_SRAM {*}$parameter_words {*}$sources
 set_design_rules -same_polarity
-set_thread_count 2
+set thread_count 2
+if {[info exists ::env(NUM_CORES)] && [string is integer -strict $::env(NUM_CORES)]} {
+  set thread_count $::env(NUM_CORES)
+}
+set_thread_count $thread_count
 read_sdc $::env(SDC_FILE)
 
 synthesize -effort medium
