@@ -319,11 +319,13 @@ Units and files
      - ``slh_regs``, ``slh_monitor``, ``slh_logs``
      - APB register block, latency monitors, event counters and error logs
    * - ``rtl/top``
-     - ``slh_hn_top``, ``slh_pool_top``, ``slh_home_core``
+     - ``slh_hn_top``, ``slh_pool_top``, ``slh_home_core``, ``slh_top_pkg``
      - The two top levels, and the core that both instantiate, which holds
-       every unit but the cluster ports and the snoop engine
+       every unit but the cluster ports and the snoop engine. The hn top
+       places those two and links them to the core through one packed struct
+       each way (``cluster_i``, ``cluster_o``), which the pool top leaves idle.
    * - ``sw``
      - ``slh_regs.h``
      - Register header for software
 
-Both builds carry every unit above. ``make pnr`` is not written yet.
+The pool build has no cluster ports, no snoop engine and no snoop filter.

@@ -44,5 +44,6 @@ rtl/core/slh_mem_port.sv
 rtl/maint/slh_maint_regs.sv
 rtl/maint/slh_maint_source.sv
 rtl/maint/slh_maint.sv
+rtl/top/slh_top_pkg.sv
 rtl/top/slh_home_core.sv
 rtl/top/slh_pool_top.sv

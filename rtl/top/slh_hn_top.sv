@@ -80,48 +80,29 @@ module slh_hn_top
 
   localparam build_e Build = BuildHn;
 
-  // The cluster adapters take rst_ni as it comes, and the snoop engine the
-  // synchronized reset of the core.
-  logic                           rst_n;
-  logic                           init_done;
+  slh_top_pkg::cluster_in_t                    cluster_in;
+  slh_top_pkg::cluster_out_t                   cluster_out;
 
-  // Cluster requesters
-  logic         [NumClusters-1:0] adm_valid;
-  adm_req_t     [NumClusters-1:0] adm_req;
-  logic         [NumClusters-1:0] adm_pop;
-  logic         [NumClusters-1:0] port_rsp_valid;
-  home_rsp_t    [NumClusters-1:0] port_rsp;
-  logic         [NumClusters-1:0] port_dat_valid;
-  home_dat_t    [NumClusters-1:0] port_dat;
-  logic         [NumClusters-1:0] buf_read;
-  buf_index_t   [NumClusters-1:0] buf_index;
-  line_t        [NumClusters-1:0] buf_data;
-  line_strb_t   [NumClusters-1:0] buf_strb;
-  logic         [NumClusters-1:0] buf_superseded;
-  logic         [NumClusters-1:0] compack_valid;
-  txn_id_t      [NumClusters-1:0] compack_txn_id;
+  // Snoop channels between the engine and the cluster ports
+  logic                      [NumClusters-1:0] snp_valid;
+  home_snp_t                 [NumClusters-1:0] snp;
+  logic                      [NumClusters-1:0] srsp_valid;
+  cluster_rsp_t              [NumClusters-1:0] srsp;
+  logic                      [NumClusters-1:0] sdat_valid;
+  cluster_dat_t              [NumClusters-1:0] sdat;
 
-  // Snoop channels between the engine and the adapters
-  logic         [NumClusters-1:0] snp_valid;
-  home_snp_t    [NumClusters-1:0] snp;
-  logic         [NumClusters-1:0] srsp_valid;
-  cluster_rsp_t [NumClusters-1:0] srsp;
-  logic         [NumClusters-1:0] sdat_valid;
-  cluster_dat_t [NumClusters-1:0] sdat;
-
-  // Snoop timeouts
-  logic         [            7:0] snoop_timeout;
-  logic                           snoop_timeout_event;
-  snoop_log_t                     snoop_log;
+  assign cluster_in.snoop_sent = snp_valid;
 
   // Cluster ports
+  // They take rst_ni as it comes, because a cluster may return a credit in the
+  // first cycle after reset.
   for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster
     slh_cluster_port #(
         .Cluster(c)
     ) u_cluster_port (
         .clk_i               (clk_i),
         .rst_ni              (rst_ni),
-        .init_done_i         (init_done),
+        .init_done_i         (cluster_out.init_done),
         .cluster_req_valid_i (cluster_req_valid_i[c]),
         .cluster_req_i       (cluster_req_i[c]),
         .cluster_req_credit_o(cluster_req_credit_o[c]),
@@ -138,115 +119,31 @@ module slh_hn_top
         .home_dat_valid_o    (home_dat_valid_o[c]),
         .home_dat_o          (home_dat_o[c]),
         .home_dat_credit_i   (home_dat_credit_i[c]),
-        .adm_valid_o         (adm_valid[c]),
-        .adm_req_o           (adm_req[c]),
-        .adm_pop_i           (adm_pop[c]),
-        .port_rsp_valid_i    (port_rsp_valid[c]),
-        .port_rsp_i          (port_rsp[c]),
-        .port_dat_valid_i    (port_dat_valid[c]),
-        .port_dat_i          (port_dat[c]),
-        .buf_read_i          (buf_read[c]),
-        .buf_index_i         (buf_index[c]),
-        .buf_data_o          (buf_data[c]),
-        .buf_strb_o          (buf_strb[c]),
-        .buf_superseded_o    (buf_superseded[c]),
-        .compack_valid_o     (compack_valid[c]),
-        .compack_txn_id_o    (compack_txn_id[c]),
+        .adm_valid_o         (cluster_in.adm_valid[c]),
+        .adm_req_o           (cluster_in.adm_req[c]),
+        .adm_pop_i           (cluster_out.adm_pop[c]),
+        .port_rsp_valid_i    (cluster_out.port_rsp_valid[c]),
+        .port_rsp_i          (cluster_out.port_rsp[c]),
+        .port_dat_valid_i    (cluster_out.port_dat_valid[c]),
+        .port_dat_i          (cluster_out.port_dat[c]),
+        .buf_read_i          (cluster_out.buf_read[c]),
+        .buf_index_i         (cluster_out.buf_index[c]),
+        .buf_data_o          (cluster_in.buf_data[c]),
+        .buf_strb_o          (cluster_in.buf_strb[c]),
+        .buf_superseded_o    (cluster_in.buf_superseded[c]),
+        .compack_valid_o     (cluster_in.compack_valid[c]),
+        .compack_txn_id_o    (cluster_in.compack_txn_id[c]),
         .snp_valid_i         (snp_valid[c]),
         .snp_i               (snp[c]),
         .srsp_valid_o        (srsp_valid[c]),
         .srsp_o              (srsp[c]),
         .sdat_valid_o        (sdat_valid[c]),
         .sdat_o              (sdat[c]),
-        .timeout_valid_i     (snoop_timeout_event),
-        .timeout_clusters_i  (snoop_log.clusters),
-        .timeout_id_i        (snoop_log.id)
+        .timeout_valid_i     (cluster_in.snoop_timeout_valid),
+        .timeout_clusters_i  (cluster_in.snoop_log.clusters),
+        .timeout_id_i        (cluster_in.snoop_log.id)
     );
   end
-
-  // Snoop rounds
-  logic                         round_valid;
-  snp_round_t                   round;
-  logic       [NumClusters-1:0] snp_data_valid;
-  snp_data_t  [NumClusters-1:0] snp_data;
-  logic                         snp_done_valid;
-  snp_done_t                    snp_done;
-
-  slh_home_core #(
-      .Build        (Build),
-      .SlcKib       (SlcKib),
-      .FilterEntries(FilterEntries)
-  ) u_core (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .rst_no                  (rst_n),
-      .init_done_o             (init_done),
-      .cluster_adm_valid_i     (adm_valid),
-      .cluster_adm_req_i       (adm_req),
-      .cluster_adm_pop_o       (adm_pop),
-      .cluster_port_rsp_valid_o(port_rsp_valid),
-      .cluster_port_rsp_o      (port_rsp),
-      .cluster_port_dat_valid_o(port_dat_valid),
-      .cluster_port_dat_o      (port_dat),
-      .cluster_buf_read_o      (buf_read),
-      .cluster_buf_index_o     (buf_index),
-      .cluster_buf_data_i      (buf_data),
-      .cluster_buf_strb_i      (buf_strb),
-      .cluster_buf_superseded_i(buf_superseded),
-      .cluster_compack_valid_i (compack_valid),
-      .cluster_compack_txn_id_i(compack_txn_id),
-      .snoop_timeout_o         (snoop_timeout),
-      .round_valid_o           (round_valid),
-      .round_o                 (round),
-      .snp_data_valid_i        (snp_data_valid),
-      .snp_data_i              (snp_data),
-      .snp_done_valid_i        (snp_done_valid),
-      .snp_done_i              (snp_done),
-      .snoop_sent_i            (snp_valid),
-      .snoop_timeout_valid_i   (snoop_timeout_event),
-      .snoop_log_i             (snoop_log),
-      .io_aw_valid_i           (io_aw_valid_i),
-      .io_aw_ready_o           (io_aw_ready_o),
-      .io_aw_i                 (io_aw_i),
-      .io_w_valid_i            (io_w_valid_i),
-      .io_w_ready_o            (io_w_ready_o),
-      .io_w_i                  (io_w_i),
-      .io_b_valid_o            (io_b_valid_o),
-      .io_b_ready_i            (io_b_ready_i),
-      .io_b_o                  (io_b_o),
-      .io_ar_valid_i           (io_ar_valid_i),
-      .io_ar_ready_o           (io_ar_ready_o),
-      .io_ar_i                 (io_ar_i),
-      .io_r_valid_o            (io_r_valid_o),
-      .io_r_ready_i            (io_r_ready_i),
-      .io_r_o                  (io_r_o),
-      .dram_aw_valid_o         (dram_aw_valid_o),
-      .dram_aw_ready_i         (dram_aw_ready_i),
-      .dram_aw_o               (dram_aw_o),
-      .dram_w_valid_o          (dram_w_valid_o),
-      .dram_w_ready_i          (dram_w_ready_i),
-      .dram_w_o                (dram_w_o),
-      .dram_b_valid_i          (dram_b_valid_i),
-      .dram_b_ready_o          (dram_b_ready_o),
-      .dram_b_i                (dram_b_i),
-      .dram_ar_valid_o         (dram_ar_valid_o),
-      .dram_ar_ready_i         (dram_ar_ready_i),
-      .dram_ar_o               (dram_ar_o),
-      .dram_r_valid_i          (dram_r_valid_i),
-      .dram_r_ready_o          (dram_r_ready_o),
-      .dram_r_i                (dram_r_i),
-      .apb_psel_i              (apb_psel_i),
-      .apb_penable_i           (apb_penable_i),
-      .apb_pwrite_i            (apb_pwrite_i),
-      .apb_paddr_i             (apb_paddr_i),
-      .apb_pwdata_i            (apb_pwdata_i),
-      .apb_pstrb_i             (apb_pstrb_i),
-      .apb_pprot_i             (apb_pprot_i),
-      .apb_prdata_o            (apb_prdata_o),
-      .apb_pready_o            (apb_pready_o),
-      .apb_pslverr_o           (apb_pslverr_o),
-      .irq_o                   (irq_o)
-  );
 
   // A late snoop response only ends its quarantine, so nothing reads it here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -254,34 +151,86 @@ module slh_hn_top
   snoop_id_t [NumClusters-1:0] late_id;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Snoop engine
+  // Snoop engine, on the synchronized reset of the core
   slh_snoop u_snoop (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
-      .round_valid_i     (round_valid),
-      .round_i           (round),
-      .data_valid_o      (snp_data_valid),
-      .data_o            (snp_data),
-      .done_valid_o      (snp_done_valid),
-      .done_o            (snp_done),
+      .rst_ni            (cluster_out.rst_n),
+      .round_valid_i     (cluster_out.round_valid),
+      .round_i           (cluster_out.round),
+      .data_valid_o      (cluster_in.snp_data_valid),
+      .data_o            (cluster_in.snp_data),
+      .done_valid_o      (cluster_in.snp_done_valid),
+      .done_o            (cluster_in.snp_done),
       .snp_valid_o       (snp_valid),
       .snp_o             (snp),
       .srsp_valid_i      (srsp_valid),
       .srsp_i            (srsp),
       .sdat_valid_i      (sdat_valid),
       .sdat_i            (sdat),
-      .timeout_i         (snoop_timeout),
-      .timeout_valid_o   (snoop_timeout_event),
-      .timeout_clusters_o(snoop_log.clusters),
-      .timeout_id_o      (snoop_log.id),
-      .timeout_line_o    (snoop_log.line),
+      .timeout_i         (cluster_out.snoop_timeout),
+      .timeout_valid_o   (cluster_in.snoop_timeout_valid),
+      .timeout_clusters_o(cluster_in.snoop_log.clusters),
+      .timeout_id_o      (cluster_in.snoop_log.id),
+      .timeout_line_o    (cluster_in.snoop_log.line),
       .late_valid_o      (late_valid),
       .late_id_o         (late_id)
+  );
+
+  slh_home_core #(
+      .Build        (Build),
+      .SlcKib       (SlcKib),
+      .FilterEntries(FilterEntries)
+  ) u_core (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cluster_i      (cluster_in),
+      .cluster_o      (cluster_out),
+      .io_aw_valid_i  (io_aw_valid_i),
+      .io_aw_ready_o  (io_aw_ready_o),
+      .io_aw_i        (io_aw_i),
+      .io_w_valid_i   (io_w_valid_i),
+      .io_w_ready_o   (io_w_ready_o),
+      .io_w_i         (io_w_i),
+      .io_b_valid_o   (io_b_valid_o),
+      .io_b_ready_i   (io_b_ready_i),
+      .io_b_o         (io_b_o),
+      .io_ar_valid_i  (io_ar_valid_i),
+      .io_ar_ready_o  (io_ar_ready_o),
+      .io_ar_i        (io_ar_i),
+      .io_r_valid_o   (io_r_valid_o),
+      .io_r_ready_i   (io_r_ready_i),
+      .io_r_o         (io_r_o),
+      .dram_aw_valid_o(dram_aw_valid_o),
+      .dram_aw_ready_i(dram_aw_ready_i),
+      .dram_aw_o      (dram_aw_o),
+      .dram_w_valid_o (dram_w_valid_o),
+      .dram_w_ready_i (dram_w_ready_i),
+      .dram_w_o       (dram_w_o),
+      .dram_b_valid_i (dram_b_valid_i),
+      .dram_b_ready_o (dram_b_ready_o),
+      .dram_b_i       (dram_b_i),
+      .dram_ar_valid_o(dram_ar_valid_o),
+      .dram_ar_ready_i(dram_ar_ready_i),
+      .dram_ar_o      (dram_ar_o),
+      .dram_r_valid_i (dram_r_valid_i),
+      .dram_r_ready_o (dram_r_ready_o),
+      .dram_r_i       (dram_r_i),
+      .apb_psel_i     (apb_psel_i),
+      .apb_penable_i  (apb_penable_i),
+      .apb_pwrite_i   (apb_pwrite_i),
+      .apb_paddr_i    (apb_paddr_i),
+      .apb_pwdata_i   (apb_pwdata_i),
+      .apb_pstrb_i    (apb_pstrb_i),
+      .apb_pprot_i    (apb_pprot_i),
+      .apb_prdata_o   (apb_prdata_o),
+      .apb_pready_o   (apb_pready_o),
+      .apb_pslverr_o  (apb_pslverr_o),
+      .irq_o          (irq_o)
   );
 
   // Checks
   `SLH_ASSERT_KNOWN(cluster_outputs_known, {cluster_req_credit_o, cluster_dat_credit_o,
                                             home_snp_valid_o, home_rsp_valid_o, home_dat_valid_o},
-                    clk_i, rst_n)
+                    clk_i, cluster_out.rst_n)
 
 endmodule

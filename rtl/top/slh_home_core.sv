@@ -1,11 +1,11 @@
 // Home node without its cluster side, shared by the hn and pool builds
 //
 // Requests from the AXI ports, the maintenance engine and, in the hn build, the
-// cluster adapters of the top have their region looked up and are admitted by
-// the TDMA scheduler into the tracker, which runs them against the lookup
-// pipeline, the SLC data banks and the memory port. The hn top attaches its
-// snoop engine to the round channels and the snoop event inputs, and the pool
-// top ties them off.
+// cluster ports of the top have their region looked up and are admitted by the
+// TDMA scheduler into the tracker, which runs them against the lookup pipeline,
+// the SLC data banks and the memory port. Everything the cluster ports and the
+// snoop engine exchange with the core travels in cluster_i and cluster_o, which
+// the pool build leaves idle.
 `include "slh_assert.svh"
 
 module slh_home_core
@@ -16,43 +16,14 @@ module slh_home_core
     parameter int unsigned SlcKib        = 128,
     parameter int unsigned FilterEntries = 4096
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    // Synchronized reset, for the snoop engine of the hn build
-    output logic rst_no,
-    output logic init_done_o,
+    input logic clk_i,
+    input logic rst_ni,
 
-    // Cluster requesters, left unread in the pool build
+    // Cluster ports and snoop engine of the hn build, idle in the pool build
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [NumClusters-1:0] cluster_adm_valid_i,
-    input  adm_req_t   [NumClusters-1:0] cluster_adm_req_i,
+    input  slh_top_pkg::cluster_in_t  cluster_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       [NumClusters-1:0] cluster_adm_pop_o,
-    output logic       [NumClusters-1:0] cluster_port_rsp_valid_o,
-    output home_rsp_t  [NumClusters-1:0] cluster_port_rsp_o,
-    output logic       [NumClusters-1:0] cluster_port_dat_valid_o,
-    output home_dat_t  [NumClusters-1:0] cluster_port_dat_o,
-    output logic       [NumClusters-1:0] cluster_buf_read_o,
-    output buf_index_t [NumClusters-1:0] cluster_buf_index_o,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  line_t      [NumClusters-1:0] cluster_buf_data_i,
-    input  line_strb_t [NumClusters-1:0] cluster_buf_strb_i,
-    input  logic       [NumClusters-1:0] cluster_buf_superseded_i,
-    input  logic       [NumClusters-1:0] cluster_compack_valid_i,
-    input  txn_id_t    [NumClusters-1:0] cluster_compack_txn_id_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // Snoop engine
-    output logic       [            7:0] snoop_timeout_o,
-    output logic                         round_valid_o,
-    output snp_round_t                   round_o,
-    input  logic       [NumClusters-1:0] snp_data_valid_i,
-    input  snp_data_t  [NumClusters-1:0] snp_data_i,
-    input  logic                         snp_done_valid_i,
-    input  snp_done_t                    snp_done_i,
-    input  logic       [NumClusters-1:0] snoop_sent_i,
-    input  logic                         snoop_timeout_valid_i,
-    input  snoop_log_t                   snoop_log_i,
+    output slh_top_pkg::cluster_out_t cluster_o,
 
     // AXI4 slave ports
     input  logic    [num_io_ports(Build)-1:0] io_aw_valid_i,
@@ -122,9 +93,10 @@ module slh_home_core
       .rst_no(rst_n)
   );
 
-  assign rst_no = rst_n;
+  assign cluster_o.rst_n = rst_n;
 
   // Registers
+  logic                           init_done;
   cfg_t                           cfg;
   slot_table_t                    shadow_table;
   slot_table_t                    active_table;
@@ -185,10 +157,10 @@ module slh_home_core
       .active_table_i    (active_table),
       .slot_i            (slot),
       .frame_parity_i    (frame_parity),
-      .init_done_i       (init_done_o),
+      .init_done_i       (init_done),
       .tc_limit_o        (tc_limit),
       .region_busy_i     (region_busy),
-      .snoop_timeout_i   (snoop_timeout_valid_i),
+      .snoop_timeout_i   (cluster_i.snoop_timeout_valid),
       .compack_timeout_i (compack_miss),
       .dram_write_error_i(dram_write_error),
       .dram_read_error_i (dram_read_error),
@@ -202,17 +174,18 @@ module slh_home_core
       .txn_requester_i   (txn_requester),
       .txn_eligible_i    (txn_eligible),
       .filter_hit_i      (filter_hit),
-      .snoop_sent_i      (snoop_sent_i),
+      .snoop_sent_i      (cluster_i.snoop_sent),
       .back_inval_i      (back_inval),
       .slot_reclaimed_i  (slot_reclaimed),
       .slot_spare_i      (slot_spare),
-      .snoop_log_i       (snoop_log_i),
+      .snoop_log_i       (cluster_i.snoop_log),
       .compack_log_i     (compack_log),
       .dram_write_log_i  (dram_write_log),
       .dram_read_log_i   (dram_read_log)
   );
 
-  assign snoop_timeout_o = cfg.snoop_timeout;
+  assign cluster_o.init_done     = init_done;
+  assign cluster_o.snoop_timeout = cfg.snoop_timeout;
 
   // Requester signals, indexed by requester number
   logic       [NumRequesters-1:0] adm_valid;
@@ -234,29 +207,29 @@ module slh_home_core
   // The hn build numbers the clusters ahead of its AXI ports. The pool build
   // gives those numbers to its own AXI ports.
   if (Build == BuildHn) begin : gen_clusters
-    assign adm_valid[NumClusters-1:0]      = cluster_adm_valid_i;
-    assign adm_req[NumClusters-1:0]        = cluster_adm_req_i;
-    assign buf_data[NumClusters-1:0]       = cluster_buf_data_i;
-    assign buf_strb[NumClusters-1:0]       = cluster_buf_strb_i;
-    assign buf_superseded[NumClusters-1:0] = cluster_buf_superseded_i;
-    assign compack_valid[NumClusters-1:0]  = cluster_compack_valid_i;
-    assign compack_txn_id[NumClusters-1:0] = cluster_compack_txn_id_i;
+    assign adm_valid[NumClusters-1:0]      = cluster_i.adm_valid;
+    assign adm_req[NumClusters-1:0]        = cluster_i.adm_req;
+    assign buf_data[NumClusters-1:0]       = cluster_i.buf_data;
+    assign buf_strb[NumClusters-1:0]       = cluster_i.buf_strb;
+    assign buf_superseded[NumClusters-1:0] = cluster_i.buf_superseded;
+    assign compack_valid[NumClusters-1:0]  = cluster_i.compack_valid;
+    assign compack_txn_id[NumClusters-1:0] = cluster_i.compack_txn_id;
 
-    assign cluster_adm_pop_o               = adm_pop[NumClusters-1:0];
-    assign cluster_port_rsp_valid_o        = port_rsp_valid[NumClusters-1:0];
-    assign cluster_port_rsp_o              = port_rsp[NumClusters-1:0];
-    assign cluster_port_dat_valid_o        = port_dat_valid[NumClusters-1:0];
-    assign cluster_port_dat_o              = port_dat[NumClusters-1:0];
-    assign cluster_buf_read_o              = buf_read[NumClusters-1:0];
-    assign cluster_buf_index_o             = buf_index[NumClusters-1:0];
+    assign cluster_o.adm_pop               = adm_pop[NumClusters-1:0];
+    assign cluster_o.port_rsp_valid        = port_rsp_valid[NumClusters-1:0];
+    assign cluster_o.port_rsp              = port_rsp[NumClusters-1:0];
+    assign cluster_o.port_dat_valid        = port_dat_valid[NumClusters-1:0];
+    assign cluster_o.port_dat              = port_dat[NumClusters-1:0];
+    assign cluster_o.buf_read              = buf_read[NumClusters-1:0];
+    assign cluster_o.buf_index             = buf_index[NumClusters-1:0];
   end else begin : gen_no_clusters
-    assign cluster_adm_pop_o        = '0;
-    assign cluster_port_rsp_valid_o = '0;
-    assign cluster_port_rsp_o       = '0;
-    assign cluster_port_dat_valid_o = '0;
-    assign cluster_port_dat_o       = '0;
-    assign cluster_buf_read_o       = '0;
-    assign cluster_buf_index_o      = '0;
+    assign cluster_o.adm_pop        = '0;
+    assign cluster_o.port_rsp_valid = '0;
+    assign cluster_o.port_rsp       = '0;
+    assign cluster_o.port_dat_valid = '0;
+    assign cluster_o.port_dat       = '0;
+    assign cluster_o.buf_read       = '0;
+    assign cluster_o.buf_index      = '0;
   end
 
   // IO ports
@@ -269,7 +242,7 @@ module slh_home_core
     ) u_io_port (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
-        .init_done_i     (init_done_o),
+        .init_done_i     (init_done),
         .aw_valid_i      (io_aw_valid_i[p]),
         .aw_ready_o      (io_aw_ready_o[p]),
         .aw_i            (io_aw_i[p]),
@@ -444,12 +417,12 @@ module slh_home_core
       .buf_superseded_i      (buf_superseded),
       .compack_valid_i       (compack_valid),
       .compack_txn_id_i      (compack_txn_id),
-      .round_valid_o         (round_valid_o),
-      .round_o               (round_o),
-      .snp_data_valid_i      (snp_data_valid_i),
-      .snp_data_i            (snp_data_i),
-      .snp_done_valid_i      (snp_done_valid_i),
-      .snp_done_i            (snp_done_i),
+      .round_valid_o         (cluster_o.round_valid),
+      .round_o               (cluster_o.round),
+      .snp_data_valid_i      (cluster_i.snp_data_valid),
+      .snp_data_i            (cluster_i.snp_data),
+      .snp_done_valid_i      (cluster_i.snp_done_valid),
+      .snp_done_i            (cluster_i.snp_done),
       .lookup_req_valid_o    (lookup_req_valid),
       .lookup_req_o          (lookup_req),
       .lookup_req_ready_i    (lookup_req_ready),
@@ -527,7 +500,7 @@ module slh_home_core
       .walk_ready_o  (walk_ready),
       .walk_valid_o  (walk_valid),
       .walk_set_o    (walk_tags),
-      .init_done_o   (init_done_o)
+      .init_done_o   (init_done)
   );
 
   // SLC data banks
@@ -620,7 +593,7 @@ module slh_home_core
       .done_o            (maint_done),
       .error_o           (maint_error),
       .regions_i         (cfg.regions),
-      .init_done_i       (init_done_o),
+      .init_done_i       (init_done),
       .adm_valid_o       (adm_valid[MaintRequester]),
       .adm_req_o         (adm_req[MaintRequester]),
       .adm_pop_i         (adm_pop[MaintRequester]),
@@ -637,9 +610,10 @@ module slh_home_core
   );
 
   // Checks
-  `SLH_ASSERT(nothing_admitted_before_init, !init_done_o |-> !alloc_valid, clk_i, rst_n)
+  `SLH_ASSERT(nothing_admitted_before_init, !init_done |-> !alloc_valid, clk_i, rst_n)
   `SLH_ASSERT(maintenance_gets_no_data,
               !port_dat_valid[MaintRequester] && !buf_read[MaintRequester], clk_i, rst_n)
   `SLH_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_n)
+  `SLH_ASSERT(pool_sends_no_snoop_round, (Build == BuildHn) || !cluster_o.round_valid, clk_i, rst_n)
 
 endmodule

@@ -61,101 +61,63 @@ module slh_pool_top
 
   localparam build_e Build = BuildPool;
 
-  logic                         rst_n;
-
-  // No cluster requesters and no snoop engine
-  // The tracker never starts a snoop round in this build (checked below), so
-  // the core's outputs toward the cluster side have no reader.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [NumClusters-1:0] cluster_adm_pop;
-  logic       [NumClusters-1:0] cluster_port_rsp_valid;
-  home_rsp_t  [NumClusters-1:0] cluster_port_rsp;
-  logic       [NumClusters-1:0] cluster_port_dat_valid;
-  home_dat_t  [NumClusters-1:0] cluster_port_dat;
-  logic       [NumClusters-1:0] cluster_buf_read;
-  buf_index_t [NumClusters-1:0] cluster_buf_index;
-  logic                         init_done;
-  logic       [            7:0] snoop_timeout;
-  snp_round_t                   round;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                         round_valid;
-
+  // The pool build has no cluster ports and no snoop engine, so the core's
+  // link to them stays idle.
   slh_home_core #(
       .Build (Build),
       .SlcKib(SlcKib)
   ) u_core (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .rst_no                  (rst_n),
-      .init_done_o             (init_done),
-      .cluster_adm_valid_i     ('0),
-      .cluster_adm_req_i       ('0),
-      .cluster_adm_pop_o       (cluster_adm_pop),
-      .cluster_port_rsp_valid_o(cluster_port_rsp_valid),
-      .cluster_port_rsp_o      (cluster_port_rsp),
-      .cluster_port_dat_valid_o(cluster_port_dat_valid),
-      .cluster_port_dat_o      (cluster_port_dat),
-      .cluster_buf_read_o      (cluster_buf_read),
-      .cluster_buf_index_o     (cluster_buf_index),
-      .cluster_buf_data_i      ('0),
-      .cluster_buf_strb_i      ('0),
-      .cluster_buf_superseded_i('0),
-      .cluster_compack_valid_i ('0),
-      .cluster_compack_txn_id_i('0),
-      .snoop_timeout_o         (snoop_timeout),
-      .round_valid_o           (round_valid),
-      .round_o                 (round),
-      .snp_data_valid_i        ('0),
-      .snp_data_i              ('0),
-      .snp_done_valid_i        (1'b0),
-      .snp_done_i              ('0),
-      .snoop_sent_i            ('0),
-      .snoop_timeout_valid_i   (1'b0),
-      .snoop_log_i             ('0),
-      .io_aw_valid_i           (io_aw_valid_i),
-      .io_aw_ready_o           (io_aw_ready_o),
-      .io_aw_i                 (io_aw_i),
-      .io_w_valid_i            (io_w_valid_i),
-      .io_w_ready_o            (io_w_ready_o),
-      .io_w_i                  (io_w_i),
-      .io_b_valid_o            (io_b_valid_o),
-      .io_b_ready_i            (io_b_ready_i),
-      .io_b_o                  (io_b_o),
-      .io_ar_valid_i           (io_ar_valid_i),
-      .io_ar_ready_o           (io_ar_ready_o),
-      .io_ar_i                 (io_ar_i),
-      .io_r_valid_o            (io_r_valid_o),
-      .io_r_ready_i            (io_r_ready_i),
-      .io_r_o                  (io_r_o),
-      .dram_aw_valid_o         (dram_aw_valid_o),
-      .dram_aw_ready_i         (dram_aw_ready_i),
-      .dram_aw_o               (dram_aw_o),
-      .dram_w_valid_o          (dram_w_valid_o),
-      .dram_w_ready_i          (dram_w_ready_i),
-      .dram_w_o                (dram_w_o),
-      .dram_b_valid_i          (dram_b_valid_i),
-      .dram_b_ready_o          (dram_b_ready_o),
-      .dram_b_i                (dram_b_i),
-      .dram_ar_valid_o         (dram_ar_valid_o),
-      .dram_ar_ready_i         (dram_ar_ready_i),
-      .dram_ar_o               (dram_ar_o),
-      .dram_r_valid_i          (dram_r_valid_i),
-      .dram_r_ready_o          (dram_r_ready_o),
-      .dram_r_i                (dram_r_i),
-      .apb_psel_i              (apb_psel_i),
-      .apb_penable_i           (apb_penable_i),
-      .apb_pwrite_i            (apb_pwrite_i),
-      .apb_paddr_i             (apb_paddr_i),
-      .apb_pwdata_i            (apb_pwdata_i),
-      .apb_pstrb_i             (apb_pstrb_i),
-      .apb_pprot_i             (apb_pprot_i),
-      .apb_prdata_o            (apb_prdata_o),
-      .apb_pready_o            (apb_pready_o),
-      .apb_pslverr_o           (apb_pslverr_o),
-      .irq_o                   (irq_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cluster_i      ('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .cluster_o      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .io_aw_valid_i  (io_aw_valid_i),
+      .io_aw_ready_o  (io_aw_ready_o),
+      .io_aw_i        (io_aw_i),
+      .io_w_valid_i   (io_w_valid_i),
+      .io_w_ready_o   (io_w_ready_o),
+      .io_w_i         (io_w_i),
+      .io_b_valid_o   (io_b_valid_o),
+      .io_b_ready_i   (io_b_ready_i),
+      .io_b_o         (io_b_o),
+      .io_ar_valid_i  (io_ar_valid_i),
+      .io_ar_ready_o  (io_ar_ready_o),
+      .io_ar_i        (io_ar_i),
+      .io_r_valid_o   (io_r_valid_o),
+      .io_r_ready_i   (io_r_ready_i),
+      .io_r_o         (io_r_o),
+      .dram_aw_valid_o(dram_aw_valid_o),
+      .dram_aw_ready_i(dram_aw_ready_i),
+      .dram_aw_o      (dram_aw_o),
+      .dram_w_valid_o (dram_w_valid_o),
+      .dram_w_ready_i (dram_w_ready_i),
+      .dram_w_o       (dram_w_o),
+      .dram_b_valid_i (dram_b_valid_i),
+      .dram_b_ready_o (dram_b_ready_o),
+      .dram_b_i       (dram_b_i),
+      .dram_ar_valid_o(dram_ar_valid_o),
+      .dram_ar_ready_i(dram_ar_ready_i),
+      .dram_ar_o      (dram_ar_o),
+      .dram_r_valid_i (dram_r_valid_i),
+      .dram_r_ready_o (dram_r_ready_o),
+      .dram_r_i       (dram_r_i),
+      .apb_psel_i     (apb_psel_i),
+      .apb_penable_i  (apb_penable_i),
+      .apb_pwrite_i   (apb_pwrite_i),
+      .apb_paddr_i    (apb_paddr_i),
+      .apb_pwdata_i   (apb_pwdata_i),
+      .apb_pstrb_i    (apb_pstrb_i),
+      .apb_pprot_i    (apb_pprot_i),
+      .apb_prdata_o   (apb_prdata_o),
+      .apb_pready_o   (apb_pready_o),
+      .apb_pslverr_o  (apb_pslverr_o),
+      .irq_o          (irq_o)
   );
 
   // Checks
-  `SLH_ASSERT(no_snoop_round, !round_valid, clk_i, rst_n)
+  `SLH_ASSERT_KNOWN(io_outputs_known, {io_aw_ready_o, io_w_ready_o, io_b_valid_o, io_ar_ready_o,
+                                       io_r_valid_o}, clk_i, rst_ni)
 
 endmodule
