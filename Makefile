@@ -173,12 +173,17 @@ model:
 	exit $$failed
 
 # Synthesis of both builds at full size, then static timing of each netlist at
-# the slow and fast corners, and one summary of cells, area, macros and slack
+# the slow and fast corners. A second synthesis keeps the module levels, so
+# that cells, registers and area can be summed by unit. The summary prints both
+# and writes the tables by unit to $(BUILD_DIR)/synth/units.rst and units.md.
 .PHONY: synth
 synth: $(addprefix synth-,$(BUILDS))
-	$(PYTHON) syn/read_reports.py $(addprefix $(BUILD_DIR)/synth/,$(BUILDS))
+	$(PYTHON) syn/read_reports.py --tables $(BUILD_DIR)/synth $(addprefix $(BUILD_DIR)/synth/,$(BUILDS))
 
-synth-%:
+synth-%: synth-flat-% synth-units-%
+	@true
+
+synth-flat-%:
 	@$(call check_list,rtl/$*.f)
 	@mkdir -p $(BUILD_DIR)/synth/$*
 	@echo "synth $*: log in $(BUILD_DIR)/synth/$*/synth.log"
@@ -188,6 +193,16 @@ synth-%:
 	@STA_NETLIST=$(BUILD_DIR)/synth/$*/$(TOP_$*).v STA_TOP=$(TOP_$*) \
 	  sta -no_init -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/synth/$*/sta.log 2>&1 \
 	  || { tail -n 20 $(BUILD_DIR)/synth/$*/sta.log; exit 1; }
+
+synth-units-%:
+	@$(call check_list,rtl/$*.f)
+	@mkdir -p $(BUILD_DIR)/synth/$*/units
+	@echo "synth $* by unit: log in $(BUILD_DIR)/synth/$*/units/synth.log"
+	@SYNTH_HIERARCHICAL=1 $(call synth_run,$(TOP_$*),rtl/$*.f,$(BUILD_DIR)/synth/$*/units,$(SYNTH_PARAMS_$*)) \
+	  > $(BUILD_DIR)/synth/$*/units/synth.log 2>&1 || { tail -n 20 $(BUILD_DIR)/synth/$*/units/synth.log; exit 1; }
+	@STA_NETLIST=$(BUILD_DIR)/synth/$*/units/$(TOP_$*).v STA_TOP=$(TOP_$*) \
+	  sta -no_init -no_splash -exit syn/units.tcl > $(BUILD_DIR)/synth/$*/units/units.log 2>&1 \
+	  || { tail -n 20 $(BUILD_DIR)/synth/$*/units/units.log; exit 1; }
 
 tool-versions:
 	@$(TOOL_VERSIONS_CMD)

@@ -8,6 +8,9 @@ foreach name {STA_NETLIST STA_TOP STA_WIRE_LOAD SLOW_LIB_FILES FAST_LIB_FILES AD
   }
 }
 
+# Endpoints listed per corner and check for the summary by unit
+set unit_endpoints 20000
+
 define_corners slow fast
 read_liberty -corner slow {*}$::env(SLOW_LIB_FILES)
 foreach lib $::env(ADDITIONAL_SLOW_LIBS) {
@@ -63,6 +66,13 @@ foreach corner {slow fast} {
   report_checks -scenes $corner -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout cap slew} -digits 3 -no_line_splits
   puts "=== hold endpoints $corner ==="
   report_checks -scenes $corner -path_delay min -group_path_count 10 -endpoint_path_count 1 -format end -no_line_splits
+}
+# The worst endpoints of each corner, which the summary sorts by unit
+foreach corner {slow fast} {
+  puts "=== setup ends $corner ==="
+  report_checks -scenes $corner -path_delay max -group_path_count $unit_endpoints -endpoint_path_count 1 -format end -digits 3 -no_line_splits
+  puts "=== hold ends $corner ==="
+  report_checks -scenes $corner -path_delay min -group_path_count $unit_endpoints -endpoint_path_count 1 -format end -digits 3 -no_line_splits
 }
 # Ports take 60% of the period by the SDC's budgets, so the paths inside are listed apart
 puts "=== internal paths slow ==="
