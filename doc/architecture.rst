@@ -189,9 +189,11 @@ the converted answer in the cycle it would have passed the plain one and
 replays the line behind it, so an answer in the last cycle of the contract
 still completes in time. The engine reports every timeout to the cluster
 ports as well. A port only lets a crossing supersede its write-back while
-the round is in time, so when a cluster really is late its write-back stays
-live and writes the line into the SLC, and the dropped late answer takes no
-data with it.
+the round is in time. A crossed write-back that was already admitted keeps
+its place on the chain, but its data is treated as stale, because a
+transaction between it and the snooper may have written a newer line. When
+a cluster really is late its write-back stays live and writes the line
+into the SLC, and the dropped late answer takes no data with it.
 
 SLC and memory port
 ~~~~~~~~~~~~~~~~~~~

@@ -898,11 +898,17 @@ the line without data.
      - Port holds a write-back of the line
      - Outcome
    * - SnpUnique or SnpCleanInvalid
-     - yes
+     - yes, still waiting for admission
      - The port sends the response on with data and ``pass_dirty`` = 1 and
        replays the buffered beats, holding the response until the first
        beat is buffered. The write-back is superseded. It later completes
        with a normal response, writes nothing and changes no filter state.
+   * - SnpUnique or SnpCleanInvalid
+     - yes, admitted
+     - The port sends the line as dirty data in the same way. The
+       write-back is not superseded. It keeps its place on the line's
+       chain and completes with a normal response, but its own data is
+       stale from then on and is never written over the line.
    * - SnpShared
      - yes
      - The port sends a copy of the line as clean data. The write-back stays
@@ -916,6 +922,22 @@ Before it is admitted, cluster 1's ReadUnique of L sends SnpUnique to cluster
 0, which answers "I, no data". Cluster 0's port turns this into "I, data,
 dirty" with v1, so cluster 1 receives v1 as UD. The write-back then
 completes without writing v1 over anything cluster 1 has done since.
+
+The port decides in the cycle after the answer reaches the pins. A
+write-back that has left the admission queue by then counts as admitted,
+which a cluster sees as the request credit for it arriving no later than
+two cycles after the answer. An admitted write-back is never superseded,
+because with lookups run ahead its lookup may already have allocated an
+SLC way for the line. It must not write its own data either. Transactions
+admitted between the snooping one and the write-back come before it on the
+chain, and one of them can write a newer value. For example, cluster 1
+gets v1 as UD and stores v2, cluster 3's CleanInvalid (admitted before the
+write-back) writes v2 into the SLC, and the write-back of v1 comes next. A
+write of v1 there would lose v2. The home therefore writes nothing from
+such a buffer, and a way that its lookup allocated gets the newest line
+that the chain passes to it. In the built design the lookup of a chain
+entry runs only when the line is handed to it, after the crossing, so the
+write-back allocates nothing.
 
 A write-back is superseded only by a round that is in time. If the round of
 an invalidating crossing times out, the write-back stays live, whether the
@@ -2403,8 +2425,9 @@ requests can meet on one address or resource.
        in `Responses and errors`_.
    * - Snoop meets a buffered write-back of the line
      - As in `Write-back crossing`_. An invalidating snoop takes the data
-       and supersedes the write-back. SnpShared gets a clean copy and the
-       write-back stays live.
+       as dirty, and supersedes the write-back only while it waits for
+       admission. SnpShared gets a clean copy and the write-back stays
+       live.
    * - WriteCleanFull response and a snoop from the next transaction on
        the line
      - The cluster may take them in either order. It keeps the lower of

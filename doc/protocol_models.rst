@@ -214,9 +214,14 @@ Cluster protocol:
 3. A cluster sends its write-back request no later than a snoop response
    that answers a snoop of that line without data.
 4. An invalidating snoop that meets a write-back takes the buffered line
-   as dirty data and supersedes the write-back. The write-back later
-   completes with state I, writes nothing and changes no filter state. A
-   SnpShared gets a clean copy, and the write-back stays live.
+   as dirty data. If the write-back is still waiting for admission it is
+   superseded, and it later completes with state I, writes nothing and
+   changes no filter state. An admitted write-back is not superseded. It
+   updates the filter in its turn but never writes its stale data, because
+   a transaction between it and the snooper can write a newer value first
+   (PM-9). A SnpShared gets a clean copy, and the write-back stays live.
+   The model admits a write-back at any time after its data is in the
+   buffer, so it checks both orders.
 5. While a write-back of a line is in flight, its cluster answers every
    snoop of that line without data and does not store to the line (PM-1).
 6. A WriteCleanFull response can only lower the cluster's state. The
@@ -388,6 +393,22 @@ but they cannot tell which trial met the cycle exactly.
        response arrives, and the reader gets the written line as UC (SC).
        Rounds that send the read early, where it may be serialized first,
        are checked against the model in the order seen.
+   * - PM-9
+     - Cluster 1 holds L2 UD (v1) and sends WriteBackFull, which is admitted
+       behind cluster 0's MakeUnique of L2. The SnpCleanInvalid crosses the
+       buffered write-back, cluster 0 gets UCE and stores v2, and a
+       back-invalidation placed ahead of the write-back writes v2 to
+       memory. An admitted write-back that still writes its data then puts
+       v1 over v2 ("the latest data is lost").
+     - 4
+     - ``test_crossing_admitted_writeback``. The owner sends WriteBackFull
+       just after a SnpUnique reaches it and answers without data up to
+       the contract's edge, so some write-backs are admitted before the
+       answer and some are not. Expected: the reader gets v1 as UD either
+       way, and a superseded write-back writes nothing. In the last rounds
+       a CleanInvalid of a third cluster is admitted between the ReadUnique
+       and the write-back and writes the reader's v2. Expected: a later
+       read returns v2, not the write-back's v1.
 
 .. list-table:: Pipeline model
    :header-rows: 1

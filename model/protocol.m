@@ -90,6 +90,7 @@ type
     op: Opcode;
     arrived: boolean;
     superseded: boolean;
+    stale: boolean;
     fresh: boolean;
   end;
 
@@ -263,7 +264,8 @@ begin
     if HasData(cache[d][l].state) then
       cache[d][l].fresh := false;
     end;
-    if buffer[d][l].held & buffer[d][l].arrived & !buffer[d][l].superseded then
+    if buffer[d][l].held & buffer[d][l].arrived & !buffer[d][l].superseded
+       & !buffer[d][l].stale then
       buffer[d][l].fresh := false;
     end;
     for i: 0..DATA_DEPTH-1 do
@@ -332,6 +334,7 @@ begin
   buffer[c][l].op := op;
   buffer[c][l].arrived := false;
   buffer[c][l].superseded := false;
+  buffer[c][l].stale := false;
   cache[c][l].state := next;
   if next = I then
     undefine cache[c][l].fresh;
@@ -591,7 +594,9 @@ begin
     case WriteBackFull, WriteCleanFull:
       assert buffer[r][l].held & buffer[r][l].arrived "write-back without data";
       if !buffer[r][l].superseded then
-        memory[l] := buffer[r][l].fresh;
+        if !buffer[r][l].stale then
+          memory[l] := buffer[r][l].fresh;
+        end;
         if op = WriteBackFull then
           Remove(l, r);
         elsif !(filter[l].valid & filter[l].present[r]) then
@@ -645,20 +650,28 @@ begin
   end;
 end;
 
-procedure SnoopResponse(c: Cluster; l: Line; op: SnoopOp);
+procedure SnoopResponse(c: Cluster; l: Line; op: SnoopOp; admitted: boolean);
 begin
   if !(active[l].busy & active[l].waiting[c]) then
     error "unexpected snoop response";
   end;
 
-  -- Write-back crossing
-  if buffer[c][l].held & !buffer[c][l].superseded then
+  -- Write-back crossing. The write-back joined its chain when its data
+  -- arrived, but the port sees it as admitted only once its slot came, and
+  -- either may be the case at the answer. Only one not yet admitted is
+  -- superseded. An admitted one keeps its place and updates the filter, but
+  -- its data is stale from here on and is never written.
+  if buffer[c][l].held & !buffer[c][l].superseded & !buffer[c][l].stale then
     assert buffer[c][l].arrived "crossing checked before the write data was in";
     if op = SnpShared then
       Collect(l, false, buffer[c][l].fresh);
     else
       Collect(l, true, buffer[c][l].fresh);
-      buffer[c][l].superseded := true;
+      if admitted then
+        buffer[c][l].stale := true;
+      else
+        buffer[c][l].superseded := true;
+      end;
       undefine buffer[c][l].fresh;
     end;
   end;
@@ -823,7 +836,8 @@ begin
     if Dirty(cache[c][l].state) & cache[c][l].fresh then
       return true;
     end;
-    if buffer[c][l].held & buffer[c][l].arrived & !buffer[c][l].superseded then
+    if buffer[c][l].held & buffer[c][l].arrived & !buffer[c][l].superseded
+       & !buffer[c][l].stale then
       if buffer[c][l].fresh then
         return true;
       end;
@@ -1039,67 +1053,70 @@ end;
 
 ruleset c: Cluster do
 
-  rule "snoop"
-    snoops[c].count > 0
-  ==>
-  var l: Line;
-      op: SnoopOp;
-      s: CacheState;
-      fresh: boolean;
-      data: boolean;
-      dirty: boolean;
-  begin
-    l := snoops[c].entry[0].line;
-    op := snoops[c].entry[0].op;
-    s := cache[c][l].state;
-    PopSnoop(snoops[c]);
+  -- A crossing answer may find its write-back admitted or not
+  ruleset admitted: boolean do
+    rule "snoop"
+      snoops[c].count > 0
+    ==>
+    var l: Line;
+        op: SnoopOp;
+        s: CacheState;
+        fresh: boolean;
+        data: boolean;
+        dirty: boolean;
+    begin
+      l := snoops[c].entry[0].line;
+      op := snoops[c].entry[0].op;
+      s := cache[c][l].state;
+      PopSnoop(snoops[c]);
 
-    for i: 0..QUEUE_DEPTH-1 do
-      if i < home_response[c].count then
-        if home_response[c].entry[i].line = l
-           & (home_response[c].entry[i].kind = CompUnique | home_response[c].entry[i].kind = CompUniqueEmpty) then
-          error "snoop overtook a dataless grant";
+      for i: 0..QUEUE_DEPTH-1 do
+        if i < home_response[c].count then
+          if home_response[c].entry[i].line = l
+             & (home_response[c].entry[i].kind = CompUnique | home_response[c].entry[i].kind = CompUniqueEmpty) then
+            error "snoop overtook a dataless grant";
+          end;
+        end;
+        if i < home_data[c].count then
+          if home_data[c].entry[i].line = l then
+            error "snoop overtook a data grant";
+          end;
         end;
       end;
-      if i < home_data[c].count then
-        if home_data[c].entry[i].line = l then
-          error "snoop overtook a data grant";
+
+      -- Answer and next state
+      dirty := Dirty(s) & op != SnpShared;
+      data := Dirty(s) | (s = UC & op != SnpCleanInvalid);
+      if HasData(s) then
+        fresh := cache[c][l].fresh;
+      end;
+      if op != SnpShared | s = UCE | s = I then
+        cache[c][l].state := I;
+        undefine cache[c][l].fresh;
+      elsif Dirty(s) then
+        cache[c][l].state := SD;
+      elsif s = UC then
+        cache[c][l].state := SC;
+      end;
+
+      -- While its write-back of the line is in flight the cluster answers
+      -- without data, and the port supplies the buffered line instead.
+      if Pending(c, l, WriteBackFull) | Pending(c, l, WriteCleanFull) then
+        data := false;
+      end;
+
+      if data then
+        if !DataQueued(c, l) then
+          SnoopData(c, l, dirty, fresh);
+        else
+          PushClusterData(cluster_data[c], true, dirty, fresh, l);
         end;
-      end;
-    end;
-
-    -- Answer and next state
-    dirty := Dirty(s) & op != SnpShared;
-    data := Dirty(s) | (s = UC & op != SnpCleanInvalid);
-    if HasData(s) then
-      fresh := cache[c][l].fresh;
-    end;
-    if op != SnpShared | s = UCE | s = I then
-      cache[c][l].state := I;
-      undefine cache[c][l].fresh;
-    elsif Dirty(s) then
-      cache[c][l].state := SD;
-    elsif s = UC then
-      cache[c][l].state := SC;
-    end;
-
-    -- While its write-back of the line is in flight the cluster answers
-    -- without data, and the port supplies the buffered line instead.
-    if Pending(c, l, WriteBackFull) | Pending(c, l, WriteCleanFull) then
-      data := false;
-    end;
-
-    if data then
-      if !DataQueued(c, l) then
-        SnoopData(c, l, dirty, fresh);
       else
-        PushClusterData(cluster_data[c], true, dirty, fresh, l);
-      end;
-    else
-      if !ResponseQueued(c, l) & !Held(c, l) then
-        SnoopResponse(c, l, op);
-      else
-        PushClusterResponse(cluster_response[c], false, op, l);
+        if !ResponseQueued(c, l) & !Held(c, l) then
+          SnoopResponse(c, l, op, admitted);
+        else
+          PushClusterResponse(cluster_response[c], false, op, l);
+        end;
       end;
     end;
   end;
@@ -1191,7 +1208,7 @@ end;
 
 ruleset c: Cluster do
 
-  -- A write-back is admitted once its data is in the buffer
+  -- A write-back joins its line's chain once its data is in the buffer
   rule "write data arrives"
     cluster_data[c].count > 0 & !cluster_data[c].entry[0].snoop
   ==>
@@ -1219,17 +1236,20 @@ ruleset c: Cluster do
     SnoopData(c, l, dirty, fresh);
   end;
 
-  rule "snoop response arrives"
-    cluster_response[c].count > 0 & !cluster_response[c].entry[0].ack
-    & !Held(c, cluster_response[c].entry[0].line)
-  ==>
-  var l: Line;
-      op: SnoopOp;
-  begin
-    l := cluster_response[c].entry[0].line;
-    op := cluster_response[c].entry[0].op;
-    PopClusterResponse(cluster_response[c]);
-    SnoopResponse(c, l, op);
+  -- A crossing answer may find its write-back admitted or not
+  ruleset admitted: boolean do
+    rule "snoop response arrives"
+      cluster_response[c].count > 0 & !cluster_response[c].entry[0].ack
+      & !Held(c, cluster_response[c].entry[0].line)
+    ==>
+    var l: Line;
+        op: SnoopOp;
+    begin
+      l := cluster_response[c].entry[0].line;
+      op := cluster_response[c].entry[0].op;
+      PopClusterResponse(cluster_response[c]);
+      SnoopResponse(c, l, op, admitted);
+    end;
   end;
 
   rule "CompAck arrives"
@@ -1347,3 +1367,8 @@ cover "back-invalidation waits behind an active entry"
   exists l: Line do
     active[l].busy & chain[l].count > 0 & chain[l].entry[0].op = BackInvalidate
   end;
+
+cover "invalidating snoop meets an admitted write-back"
+  exists c: Cluster do exists l: Line do
+    buffer[c][l].held & buffer[c][l].stale
+  end end;

@@ -40,6 +40,11 @@ class PortWrite:
     opcode: Req
     data: bytes
     superseded: bool = False
+    stale: bool = False
+    admitted: object = None
+
+    def admitted_before_crossing(self):
+        return self.admitted is not None and self.admitted()
 
 
 @dataclass
@@ -292,8 +297,13 @@ class HomeModel:
             if opcode == Snp.SHARED:
                 answer = SnoopAnswer(answer.state, pending.data, False)
             else:
+                # An admitted write-back keeps its place on the chain, but its
+                # data is now older than what the snooper may write before it
                 answer = SnoopAnswer(State.I, pending.data, True)
-                pending.superseded = True
+                if pending.admitted_before_crossing():
+                    pending.stale = True
+                else:
+                    pending.superseded = True
         self.set_copy(cluster, line, answer.state, self.copy_data(cluster, line))
         return answer
 
@@ -329,10 +339,12 @@ class HomeModel:
 
     # Cluster requests
 
-    def issue_write(self, cluster, opcode, line, data):
-        """A write-back or write-clean leaves the cluster with its data."""
+    def issue_write(self, cluster, opcode, line, data, admitted=None):
+        """A write-back or write-clean leaves the cluster with its data.
+        admitted tells, once asked, whether the write-back had left the
+        port's admission queue when an invalidating snoop crossed it."""
         state = self.copy_state(cluster, line)
-        self.port_writes[cluster][line] = PortWrite(Req(opcode), bytes(data))
+        self.port_writes[cluster][line] = PortWrite(Req(opcode), bytes(data), admitted=admitted)
         if opcode == Req.WRITE_BACK_FULL:
             self.set_copy(cluster, line, State.I)
         elif state == State.UD:
@@ -526,7 +538,8 @@ class HomeModel:
         if pending.superseded:
             outcome.superseded = True
             return
-        self.write_poc(line, pending.data, region)
+        if not pending.stale:
+            self.write_poc(line, pending.data, region)
         if region.shareable:
             self.release_presence(cluster, line)
 
@@ -535,7 +548,8 @@ class HomeModel:
         if pending.superseded:
             outcome.superseded = True
             return
-        self.write_poc(line, pending.data, region)
+        if not pending.stale:
+            self.write_poc(line, pending.data, region)
         outcome.state = State.UC
         entry = self.filter.entry(line) if region.shareable else None
         if region.shareable and (entry is None or cluster not in entry.presence):

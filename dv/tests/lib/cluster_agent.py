@@ -51,6 +51,8 @@ class Txn:
     reserved_response: bool = False
     reserved_data: bool = False
     pause_after_beat: int = None
+    admit_credit_cycle: int = None
+    crossing_cycle: int = None
     cancelled: bool = False
     reset: bool = False
     answered: Event = field(default_factory=Event)
@@ -66,6 +68,13 @@ class Txn:
         if self.reserve_cycle is not None:
             cycles.append(self.reserve_cycle)
         return max(cycles)
+
+    def admitted_before_crossing(self):
+        """The port decides a crossing in the cycle after the answer, and a
+        write-back that left its admission queue by then is admitted. Its
+        request credit comes back one cycle after it leaves."""
+        return self.admit_credit_cycle is not None and self.crossing_cycle is not None \
+            and self.admit_credit_cycle <= self.crossing_cycle + 2
 
     @property
     def latency(self):
@@ -183,6 +192,8 @@ class ClusterAgent:
     def reset_state(self):
         self.cache.reset()
         self.request_credits = 0
+        self.initial_request_credits = REQUEST_CREDITS
+        self.awaiting_admission = []
         self.write_credits = 0
         self.home_response_held = 0
         self.home_data_held = 0
@@ -319,6 +330,12 @@ class ClusterAgent:
     def sample(self, cycle, activity):
         pins = self.pins
         if activity & 1:
+            # After the first four, each request credit marks the oldest
+            # request leaving the admission queue
+            if self.initial_request_credits:
+                self.initial_request_credits -= 1
+            elif self.awaiting_admission:
+                self.awaiting_admission.pop(0).admit_credit_cycle = cycle
             self.request_credits += 1
             if self.request_credits > REQUEST_CREDITS:
                 self.fail(f"holds {self.request_credits} request credits, more than the port's {REQUEST_CREDITS}")
@@ -658,6 +675,7 @@ class ClusterAgent:
         txn.issue_cycle = cycle
         self.outstanding[txn.txn_id] = txn
         self.sent_order.append(txn)
+        self.awaiting_admission.append(txn)
         self.history.append(txn)
         del self.history[:-HISTORY]
         line = txn.line
@@ -742,6 +760,10 @@ class ClusterAgent:
             snoop.response_cycle = cycle
             if item.deferred:
                 self.answer_deferred(item, cycle)
+            crossed = self.writes_pending.get(snoop.line)
+            if crossed is not None and snoop.opcode != Snp.SHARED and snoop.answer.data is None \
+                    and crossed.crossing_cycle is None:
+                crossed.crossing_cycle = cycle
             self.close_snoop(snoop)
 
     def close_snoop(self, snoop):

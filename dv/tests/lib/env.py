@@ -336,7 +336,7 @@ class Env:
         self.note(f"cluster{cluster} sends {txn.opcode.name} tag {txn.txn_id} line {txn.line:#x}")
         if self.track_model:
             if txn.opcode in (Req.WRITE_BACK_FULL, Req.WRITE_CLEAN_FULL):
-                self.model.issue_write(cluster, txn.opcode, txn.line, txn.data)
+                self.model.issue_write(cluster, txn.opcode, txn.line, txn.data, admitted=txn.admitted_before_crossing)
             elif txn.opcode == Req.EVICT:
                 self.model.issue_evict(cluster, txn.line)
         for listener in self.request_listeners:
