@@ -183,6 +183,24 @@ round has a timer for the 24-cycle snoop contract. A cluster that misses it
 is logged and left out, and the requester gets an error instead of a
 possibly stale line.
 
+The round passes one register on each side of the cluster. A round leaves
+the tracker's round arbiter in the cycle of its grant and is registered in
+the engine, which drives the snoop pins straight from that register. We keep
+it so that the pins are driven from a flop, because they get only 70% of
+the period after the cluster's budget and the round arbiter sits in front.
+On the way back there are two. The port registers the answer and its beats
+at the pins, and the engine registers the beats it passes to the tracker
+and the report of each finished round. The first stays because the input
+budget leaves no room for the crossing check. The second stays because the
+crossing check (a read of the snoop's line by identifier, a compare with
+the port's write-backs and the replay multiplexer) already takes about 8
+ns at the slow corner in a synthesis of the port alone. Reporting a round
+in the cycle its last beat arrives would add the engine's completion of 32
+rounds, its report pick and its quarantine update, about 10 ns in a
+synthesis of the engine alone, which does not fit in the 15.6 ns cycle.
+CompAck takes no register at all. It goes from the pins to the tracker entries' tag compare, which is
+short, so a line is handed on one cycle after its CompAck arrives.
+
 The timer is set at the pins and allows for the cluster port's fixed stages.
 When an answer without data crosses a buffered write-back, the port sends
 the converted answer in the cycle it would have passed the plain one and

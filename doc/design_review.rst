@@ -583,10 +583,15 @@ per-line age order at an urgent-first port.
        into the queue (its victim, the in-time dirty line and the dirty line
        of the back-invalidation that the filter rewrite starts).
      - medium
-     - Not designed out. The specification states that the other
+     - Not designed out. Neither taking the late cluster out of admission
+       during its quarantine nor a larger queue keeps the other bounds,
+       because the lines come from other requesters' transactions at up to
+       one per slot against a drain of two lines per slot (latency bound,
+       Broken contracts). The specification states that the other
        requesters' bounds hold only while every cluster keeps its snoop
        contract, and the line count is checked only for transactions
-       without a late answer.
+       without a late answer. A withheld CompAck no longer matters, because
+       its timer ends the hold where an in-time CompAck would.
      - ``TwoQueueLinesPerTransaction`` in every test. No directed test of
        the late case.
    * - RV4-5

@@ -786,10 +786,23 @@ record. With SnpShared in place of SnpUnique, cluster 2 stays in SC.
 
 The cluster sends CompAck (``kind`` 1, ``id`` = ``txn_id``) for every
 response to ReadShared, ReadUnique, CleanUnique and MakeUnique, error or
-not, at most 8 cycles (``COMPACK_TIMEOUT``) after the last response beat.
-The home sends that cluster no snoop for the line before the CompAck
-arrives. A CompAck that is late is logged, raises ``IRQ_STATUS[1]``, and the
-line is released as if it had come. A late CompAck is then dropped.
+not, at most 2 cycles (``COMPACK_TIMEOUT``) after the last response beat.
+If the last beat is on the pins in cycle ``b``, CompAck must be on the pins
+by ``b + 2``. That is what a cluster with registered inputs and outputs
+needs: it takes the beat into its input register at the end of ``b`` and
+drives CompAck from its output register in ``b + 2``. CompAck says only
+that the response has arrived. A cluster that installs the line more slowly
+must still take every snoop in order behind its own grant, which it has to
+do anyway because snoops can come in any cycle. CompAck shares the
+response channel with snoop responses, so a cluster must leave it a slot,
+for example by sending CompAck ahead of any snoop response that still has
+time in its own contract. The home sends that cluster
+no snoop for the line before the CompAck arrives. A CompAck that is late is
+logged, raises ``IRQ_STATUS[1]``, and the line is released as if it had
+come, in the same cycle an in-time CompAck on the contract's last cycle
+would have released it. A late CompAck is then dropped. Software may raise
+``COMPACK_TIMEOUT`` for a slower cluster, and the latency bounds then grow
+by the same number of cycles per line hold.
 
 Snoops and snoop responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1099,6 +1112,17 @@ that cluster.
   is never lost with a dropped answer (see `Write-back crossing`_).
 
 A back-invalidation that times out is logged as a lost line.
+
+A round that times out ends no later than a round answered in time on the
+contract's last cycle, so the late cluster never makes a round longer. What
+a late answer does cost is work after the round, in the transaction that
+saw it: the in-time dirty line goes to memory, the SLC way is dropped and
+the filter is rewritten, which can start one more back-invalidation. That
+transaction is usually another requester's, so the bounds of `Latency
+bound <latency.rst>`_ for requesters other than the late cluster hold only
+while every cluster keeps the snoop contract. A missing CompAck, by
+contrast, costs nothing beyond the CompAck contract (see `Responses and
+CompAck`_).
 
 Back-invalidation
 ~~~~~~~~~~~~~~~~~
@@ -2093,7 +2117,7 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
    * - 0x018
      - ``COMPACK_TIMEOUT``
      - RW
-     - [7:0] CompAck contract in cycles, reset 8
+     - [7:0] CompAck contract in cycles, reset 2
    * - 0x01C
      - ``IRQ_STATUS``
      - W1C

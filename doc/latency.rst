@@ -27,8 +27,9 @@ its own class (``slh_tracker_entry_terms``), and admission to release is
 asserted in the tracker chains. The figures follow the snoop and CompAck
 contracts programmed in ``SNOOP_TIMEOUT`` and ``COMPACK_TIMEOUT`` and the
 contender counts of the region table. A term is not checked for a
-transaction that saw its contract broken (a late snoop, a late CompAck or a
-DRAM error). The tests also compare whole latencies with the bounds, and
+transaction that saw its contract broken (a late snoop or a DRAM error). A
+transaction whose CompAck never came is checked like any other, because its
+timer ends the hold where an in-time CompAck would. The tests also compare whole latencies with the bounds, and
 the results are in the last section.
 
 Terms
@@ -117,13 +118,15 @@ The components without any wait are the following.
      - 2
      - Tracker to the port's response channel
    * - CompAck
-     - ``COMPACK_TIMEOUT`` + 4
-     - The CompAck contract (8 cycles at reset), counted from the last
+     - ``COMPACK_TIMEOUT`` + 3
+     - The CompAck contract (2 cycles at reset), counted from the last
        response beat on the pins, which is one cycle after it leaves the
-       home. The port registers CompAck, the entry finishes with the line in
+       home through the port's output register. CompAck goes from the pins
+       to the entry without a register, the entry finishes with the line in
        the next cycle, and the next entry on the line is released in the
-       first cycle without the claim. A late CompAck is cut off by its
-       timer.
+       first cycle without the claim. A missing CompAck is cut off by its
+       timer in the same cycle, so it costs exactly as much as one on the
+       contract's last cycle.
    * - SLC or write-queue write
      - 5
      - The line reaches the SLC bank or the memory write queue
@@ -143,7 +146,7 @@ waits ``W...`` are those of the entry's class from the next section.
    t  = Wlkp + 3 + max(Wrnd + 32, War + 46, Wslc + 4)
         + (Wbuf + 1 for a transaction with write data)
    S  = t + 2 + Wch
-   H  = max(S + 12,                           response, then CompAck
+   H  = max(S + 5,                            response, then CompAck
             max(t, Wlkp + 3 + Wv) + Wslc + 5, victim read, then SLC write
             t + Wq + 5,                       write into the write queue
             t + Wlkp + 4)                     drop of an unused SLC way
@@ -157,8 +160,9 @@ the last path.
 
 For example, an urgent cluster write-back in the example of the next
 section has ``t`` = 27 + 3 + max(22 + 32, 22 + 46, 17 + 4) + 10 + 1 = 109
-and ``S`` = 109 + 2 + 12 = 123. Its hold paths are 135, 131, 133 and 140,
-so ``H`` = 140 and the drop of an unused way sets it.
+and ``S`` = 109 + 2 + 12 = 123. Its hold paths are 128, 131, 133 and 140,
+so ``H`` = 140 and the drop of an unused way sets it. The shorter CompAck
+path leaves ``H`` of this case as it was.
 
 Arbitration after admission
 ---------------------------
@@ -450,16 +454,45 @@ case, so the bound is not yet proven for the traffic that causes it.
        first, and a started line finishes. 12 cycles for a time-critical
        cluster line, 64 for a best-effort one.
 
-The snoop round and CompAck terms hold only while the clusters keep their
-contracts. A cluster that breaks the CompAck contract costs every other
-requester at most its timeout, because the timer releases the line. A late
-snoop answer costs more. The transaction that saw it can put up to four
-lines into the memory write queue instead of two (its dirty data goes to
-memory, and the filter rewrite can start a second back-invalidation), so a
-cluster that keeps answering late can fill the queue. The bounds of the
-other requesters therefore hold only while every cluster keeps its snoop
-contract. The DRAM term holds only while DRAM keeps
-its 40-cycle limit.
+Broken contracts
+~~~~~~~~~~~~~~~~
+
+A cluster that withholds CompAck costs the others nothing. Its entry's timer
+ends the hold in the cycle that a CompAck on the contract's last cycle
+would have ended it, so the CompAck path of ``H`` is the same either way and
+every other requester keeps its bound. The term checks hold every entry
+whose CompAck timed out to the same ``H``, so every test with a missing
+CompAck checks this.
+
+A late snoop answer is different. The round itself ends no later than one
+answered in time, because the engine gives up in the cycle that the latest
+in-time answer reaches it. The cost is in the transaction that saw the late
+answer, which is usually another requester's:
+
+* it writes the in-time dirty line to the write queue, then drops its SLC
+  way, and it rewrites the filter, each a grant of its own after settling,
+  so its hold can exceed ``H`` by up to two lookups with their waits;
+* it can put four lines into the write queue instead of two, because the
+  dirty line goes to memory and the rewrite can start a second
+  back-invalidation (design review RV4-4);
+* with lookups run ahead, the entry behind it must look up again.
+
+We looked at two ways of keeping the other requesters' bounds, and neither
+does it. Taking the late cluster out of admission while its quarantine lasts
+changes none of the three costs. They arise in the transactions of other
+requesters that snoop the late cluster's lines, the cluster stays present
+in the filter for all of those lines, and its slots are reclaimed by the
+others, so up to one such transaction can still be admitted per slot.
+Sizing the queue for it cannot work either. With one such transaction per
+slot the queue gets up to four lines every 8 cycles, while DRAM drains at
+most two (8 W beats), so no finite queue holds the difference. We built
+neither. Keeping the bounds needs the timed-out transaction itself to stay
+inside its budget, for example by writing the in-time dirty line into the
+SLC way that its lookup already allocated and by rewriting the filter into
+the way that its own lookup freed, and a hold path that counts the rewrite.
+Until then the bounds of the other requesters hold only while every cluster
+keeps its snoop contract. The DRAM term holds only while DRAM keeps its
+40-cycle limit.
 
 Why each term appears once
 --------------------------
@@ -561,7 +594,7 @@ region of each AXI port and the engine. With ``TC_ENTRIES`` at reset that
 gives the counts of the example in `Contenders`_ (``uT`` = 9, ``uE`` = 12,
 ``uR`` = 20). A cluster in the first region and the engine are urgent there,
 and the AXI ports are best-effort everywhere. The figures are those of the
-hold paths with the reset contracts (snoop 24, CompAck 8). ``S`` is the one
+hold paths with the reset contracts (snoop 24, CompAck 2). ``S`` is the one
 with write data, because ``BOUND[r]`` must hold for every transaction of
 the requester. A cluster read alone (``S`` = 112) comes to 11 cycles less.
 
@@ -704,7 +737,7 @@ of them is built.
    * - Releasing the successor at the predecessor's last response beat
      - 0
      - 682
-     - Removes CompAck (12) from the first hold path, which is the longest
+     - Removes CompAck (5) from the first hold path, which is the longest
        only once the cuts above are in.
 
 With all of them the first case still comes to about 682 cycles. The
@@ -725,7 +758,7 @@ reset table. Cluster 0 becomes eligible one cycle after its slot 0 started
 takes cluster 3's dirty copy to the write queue, a back-invalidation of L
 answered in the contract's last cycle, and a ReadUnique of L from each of
 clusters 1, 2 and 3. Every DRAM read takes exactly 40 cycles, every snoop is
-answered at the contract's edge and every CompAck comes after exactly 8
+answered at the contract's edge and every CompAck comes on the last cycle of
 cycles. The AXI ports keep L out of the SLC until the engine's write of L
 has left the write queue, so every read of L on the chain goes to DRAM, and
 the test checks that it did. ``make test`` measures 288 cycles

@@ -2,12 +2,12 @@
 
 import cocotb
 
+from lib.cluster_agent import COMPACK_CONTRACT
 from lib.registers import IRQ_COMPACK_TIMEOUT, IRQ_STATUS
 from lib.steps import cluster_step, expect_equal, final_image, shared_line, start
 from model.encodings import Req, Snp, tagged_line
 
 LATE = 40
-COMPACK_TIMEOUT = 8
 
 
 @cocotb.test()
@@ -31,7 +31,7 @@ async def test_dr14_compack_timeout(dut):
     expect_equal(env, "snoops", outcome.snoops, {0: Snp.UNIQUE})
     await first.finished.wait()
     snooped = [snoop.cycle for cluster, snoop in env.snoops_between(first.end_cycle, line=line) if cluster == 0]
-    if snooped and snooped[0] <= first.end_cycle + COMPACK_TIMEOUT:
+    if snooped and snooped[0] <= first.end_cycle + COMPACK_CONTRACT:
         env.fail(f"cluster 0 was snooped {snooped[0] - first.end_cycle} cycles after its response, "
                  f"before the CompAck timeout")
     expect_equal(env, "CompAck timeout raised", await env.regs.read(IRQ_STATUS) & IRQ_COMPACK_TIMEOUT,

@@ -5,6 +5,7 @@ import random
 import cocotb
 
 from lib.axi_bursts import attach
+from lib.cluster_agent import COMPACK_CONTRACT
 from lib.latency import EngineLoad, LatencyChecker, saturate
 from lib.registers import CLUSTERS, IO_PORTS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
@@ -47,7 +48,7 @@ async def test_latency_best_effort(dut):
     env.dram.slowest = True
     for agent in env.clusters:
         agent.snoop_hooks = [edge_plan]
-        agent.compack_delay = (4, 7)
+        agent.compack_delay = (COMPACK_CONTRACT, COMPACK_CONTRACT)
     lines = [shared_line(3500 + index) for index in range(CLUSTER_LINES)]
     env.watch_lines(lines)
     end = env.cycle + CYCLES

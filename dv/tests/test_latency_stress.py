@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from lib.cluster_agent import COMPACK_CONTRACT
 from lib.latency import LatencyChecker
 from lib.registers import CLUSTERS, IO_PORTS, RegionSetting
 from lib.setstress import FILTER_SETS
@@ -56,7 +57,7 @@ async def test_latency_stress(dut):
     env.dram.slowest = True
     for agent in env.clusters:
         agent.snoop_hooks = [edge_plan]
-        agent.compack_delay = (4, 7)
+        agent.compack_delay = (COMPACK_CONTRACT, COMPACK_CONTRACT)
     lines = hot_lines()
     env.watch_lines(lines)
     end = env.cycle + CYCLES

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from lib.bounds import line_terms, slot_wait
-from lib.cluster_agent import SNOOP_CONTRACT, SnoopPlan
+from lib.cluster_agent import COMPACK_CONTRACT, SNOOP_CONTRACT, SnoopPlan
 from lib.latency import CLUSTER_ELIGIBLE, LatencyChecker, line_bound, reset_table
 from lib.maint import CMD_START, MAINT_CMD, Maintenance, by_address
 from lib.registers import CLUSTERS, IO_PORTS, MAX_LATENCY, STATUS, RegionSetting
@@ -20,7 +20,6 @@ FILTER_SETS = 512
 MEASURED = 0
 PREDECESSORS = (1, 2, 3)
 REQUIRED_BOUND = 384
-COMPACK_CONTRACT = 8
 
 # Pin cycles of the requests relative to the start of the frame. The
 # measured cluster's own slot is slot 0. Its first request (the line that

@@ -2,10 +2,11 @@
 
 import cocotb
 
+from lib.cluster_agent import COMPACK_CONTRACT
 from lib.steps import expect_equal, expect_outcome, final_image, own_snoops, shared_line, start
 from model.encodings import Req
 
-COMPACK_DELAYS = range(1, 9)
+COMPACK_DELAYS = range(1, COMPACK_CONTRACT + 1)
 SEND_OFFSETS = range(0, 8)
 TRIAL_LIMIT = 800
 

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from lib.cluster_agent import SnoopPlan
+from lib.cluster_agent import COMPACK_CONTRACT, SnoopPlan
 from lib.steps import cluster_step, expect_equal, expect_outcome, final_image, own_snoops, shared_line, start
 from model.encodings import Req, Snp, tagged_line
 
@@ -10,7 +10,7 @@ FILTER_SETS = 512
 FILTER_WAYS = 8
 OWNER, READER, FILLER, ALLOCATOR = 0, 1, 2, 3
 ANSWER_DELAY = 4
-COMPACK_DELAYS = (1, 4, 8)
+COMPACK_DELAYS = (1, COMPACK_CONTRACT)
 SEND_OFFSETS = range(0, 16, 2)
 TRIAL_LIMIT = 800
 

@@ -24,7 +24,7 @@ async def test_registers(dut):
     expect_equal(env, "BUILD", await regs.read(BUILD), (64 << 16) | (32 << 8))
     expect_equal(env, "LOCKED_WAYS", await regs.read(LOCKED_WAYS), 0)
     expect_equal(env, "SNOOP_TIMEOUT", await regs.read(SNOOP_TIMEOUT), 24)
-    expect_equal(env, "COMPACK_TIMEOUT", await regs.read(COMPACK_TIMEOUT), 8)
+    expect_equal(env, "COMPACK_TIMEOUT", await regs.read(COMPACK_TIMEOUT), 2)
     expect_equal(env, "IRQ_STATUS", await regs.read(IRQ_STATUS), 0)
     expect_equal(env, "IRQ_ENABLE", await regs.read(IRQ_ENABLE), 0)
     expect_equal(env, "SWAP", await regs.read(SWAP), 0)

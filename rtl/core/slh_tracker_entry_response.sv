@@ -50,9 +50,8 @@ module slh_tracker_entry_response
 );
 
   // The timer is one bit wider than the register, so that the largest
-  // contract plus the allowance is still reached before it wraps
+  // contract is still reached before it wraps
   localparam int unsigned TimerWidth = 9;
-  localparam logic [TimerWidth-1:0] CompAckSlack = TimerWidth'(4);
 
   logic                          with_data_q;
   logic                          responded_q;
@@ -77,8 +76,9 @@ module slh_tracker_entry_response
           data: data_i[BeatWidth*dat_beat_q+:BeatWidth]
       };
 
-  // The allowance covers the port's registers on the response and CompAck paths
-  assign compack_expired = compack_timer_q >= (TimerWidth'(compack_timeout_i) + CompAckSlack);
+  // The timer starts as the last beat reaches the pins and CompAck comes
+  // from the pins unregistered, so it needs no allowance beyond the contract
+  assign compack_expired = compack_timer_q >= TimerWidth'(compack_timeout_i);
 
   assign last_response = (rsp_req_o && rsp_grant_i) ||
       (dat_req_o && dat_grant_i && (dat_beat_q == beat_index_t'(BeatsPerLine - 1)));

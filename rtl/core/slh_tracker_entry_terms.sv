@@ -4,9 +4,10 @@
 // through it and assert the figure of the entry's class when the term ends. A
 // term counts from the entry's last release, because an entry sent back by the
 // lookup waits again behind a back-invalidation, which is a term of its own.
-// Terms that rest on a contract (snoop, CompAck, DRAM read without error) are
-// not checked for a transaction that saw that contract broken. Only simulation
-// builds count.
+// Terms that rest on a contract (snoop, DRAM read without error) are not
+// checked for a transaction that saw that contract broken. A missing CompAck
+// is no exception, because its timer ends the hold in the cycle an in-time
+// CompAck would. Only simulation builds count.
 `include "slh_assert.svh"
 
 module slh_tracker_entry_terms
@@ -96,7 +97,7 @@ module slh_tracker_entry_terms
         service_open_q <= 1'b0;
         hold_open_q <= 1'b0;
       end
-      if (snoop_late_i || dram_error_i || compack_miss_i) begin
+      if (snoop_late_i || dram_error_i) begin
         broken_q <= 1'b1;
       end
       if (release_start) begin

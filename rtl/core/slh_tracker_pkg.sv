@@ -60,7 +60,7 @@ package slh_tracker_pkg;
   localparam int unsigned DramReadCycles = 46;
   localparam int unsigned SlcReadCycles = 4;
   localparam int unsigned ResponseCycles = 2;
-  localparam int unsigned CompAckPathCycles = 4;
+  localparam int unsigned CompAckPathCycles = 3;
   localparam int unsigned BufferReadCycles = 1;
   localparam int unsigned SnoopWriteCycles = 5;
 

@@ -339,9 +339,11 @@ module slh_cluster_port
   assign cluster_req_credit_o = req_credit_q;
   assign cluster_dat_credit_o = dat_credit_q;
 
-  // CompAck to the tracker
-  assign compack_valid_o = rsp_valid_q && (rsp_q.kind == ClusterRspCompAck);
-  assign compack_txn_id_o = rsp_q.id;
+  // CompAck to the tracker, straight from the pins. The tracker only
+  // compares it with its entries' tags, which fits behind the input budget,
+  // and the cycle saved comes off every line hold.
+  assign compack_valid_o = cluster_rsp_valid_i && (cluster_rsp_i.kind == ClusterRspCompAck);
+  assign compack_txn_id_o = cluster_rsp_i.id;
 
   // Snoops pass straight through
   assign home_snp_valid_o = snp_valid_i;

@@ -363,7 +363,7 @@ module slh_regs
     if (!rst_ni) begin
       locked_ways_q     <= '0;
       snoop_timeout_q   <= 8'd24;
-      compack_timeout_q <= 8'd8;
+      compack_timeout_q <= 8'd2;
       irq_enable_q      <= '0;
       shadow_q          <= reset_slot_table(Build);
       regions_q         <= '0;

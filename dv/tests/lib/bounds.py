@@ -18,7 +18,7 @@ class Terms:
     dram_read: int = 46
     slc_read: int = 4
     response: int = 2
-    compack: int = 12
+    compack: int = 5
     write: int = 5
     buffer_read: int = 1
     drop: int = 4

@@ -12,7 +12,7 @@ from model.encodings import (
 )
 
 SNOOP_CONTRACT = 24
-COMPACK_CONTRACT = 8
+COMPACK_CONTRACT = 2
 REQUEST_CREDITS = 4
 WRITE_CREDITS = 2
 HOME_CREDIT_LIMIT = 15
@@ -165,7 +165,7 @@ class Pins:
 
 class ClusterAgent:
     def __init__(self, env, index, seed, slow_credits=False, response_credits=HOME_CREDIT_LIMIT,
-                 data_credits=HOME_CREDIT_LIMIT, snoop_delay=(1, 14), compack_delay=(1, 5)):
+                 data_credits=HOME_CREDIT_LIMIT, snoop_delay=(1, 14), compack_delay=(1, COMPACK_CONTRACT)):
         self.manual_credits = False
         self.grant_from = 0
         self.env = env
@@ -543,6 +543,13 @@ class ClusterAgent:
             if chosen is not None:
                 delay = chosen
                 txn.late_compack = delay > COMPACK_CONTRACT
+            if chosen is None:
+                # CompAck and snoop answers share the response channel, so a
+                # CompAck moves off a cycle that an answer is fixed to
+                fixed = {item.earliest for item in self.response_items if item.earliest >= item.deadline}
+                free = [when for when in range(cycle + 1, cycle + COMPACK_CONTRACT + 1) if when not in fixed]
+                if cycle + delay in fixed and free:
+                    delay = free[-1] - cycle
             self.compack_wait[txn.line] = txn
             self.response_items.append(ResponseItem(RspKind.COMPACK, txn.txn_id, cycle + delay,
                                                     cycle + COMPACK_CONTRACT, txn=txn))
