@@ -27,10 +27,10 @@ is never reached.
      - CPU time
    * - ``protocol.m``
      - 3 clusters, 2 lines, 1 filter entry, 2 requests in flight
-     - 4,091,207
-     - 16,794,595
-     - 57 s
-     - 7.5 min
+     - 4,528,996
+     - 24,418,955
+     - not measured (44 min on 2 threads of a busy machine)
+     - 10 min
    * - ``pipeline.m``
      - 3 tracker entries, 3 lines, 2 clusters, 2 filter ways, 2 SLC ways
      - 875,815
@@ -96,10 +96,10 @@ The model checks in every state that
 Any message that its receiver does not expect in its state is an error,
 for example a dataless unique grant to a cluster in I or a snoop that
 overtakes a grant. The checker also reports a deadlock, a state from which
-every rule leads back to the same state. Eight ``cover`` properties make sure the
+every rule leads back to the same state. Nine ``cover`` properties make sure the
 run reaches the races this model is for, among them a write-back
-superseded by SnpUnique or SnpCleanInvalid, a SnpShared that meets a live
-write-back, a snoop response held for write data, and a back-invalidation
+superseded by SnpUnique or SnpCleanInvalid, an invalidating snoop that
+meets an admitted write-back, a SnpShared that meets a live write-back, a snoop response held for write data, and a back-invalidation
 or CleanShared that invalidates a cluster whose CleanUnique is queued.
 
 To stay within five minutes, each cluster has at most one request in
@@ -220,8 +220,8 @@ Cluster protocol:
    updates the filter in its turn but never writes its stale data, because
    a transaction between it and the snooper can write a newer value first
    (PM-9). A SnpShared gets a clean copy, and the write-back stays live.
-   The model admits a write-back at any time after its data is in the
-   buffer, so it checks both orders.
+   In the model every crossing answer may find its write-back admitted or
+   still waiting, so both cases are checked.
 5. While a write-back of a line is in flight, its cluster answers every
    snoop of that line without data and does not store to the line (PM-1).
 6. A WriteCleanFull response can only lower the cluster's state. The
