@@ -947,10 +947,10 @@ chain, and one of them can write a newer value. For example, cluster 1
 gets v1 as UD and stores v2, cluster 3's CleanInvalid (admitted before the
 write-back) writes v2 into the SLC, and the write-back of v1 comes next. A
 write of v1 there would lose v2. The home therefore writes nothing from
-such a buffer, and a way that its lookup allocated gets the newest line
-that the chain passes to it. In the built design the lookup of a chain
-entry runs only when the line is handed to it, after the crossing, so the
-write-back allocates nothing.
+such a buffer. In the built design the lookup of a chain entry runs only
+when the line is handed to it, after the crossing, so the write-back
+allocates nothing either. A design that runs lookups ahead must fill such a
+way with the newest line that the chain passes on.
 
 A write-back is superseded only by a round that is in time. If the round of
 an invalidating crossing times out, the write-back stays live, whether the
