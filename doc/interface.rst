@@ -786,10 +786,23 @@ record. With SnpShared in place of SnpUnique, cluster 2 stays in SC.
 
 The cluster sends CompAck (``kind`` 1, ``id`` = ``txn_id``) for every
 response to ReadShared, ReadUnique, CleanUnique and MakeUnique, error or
-not, at most 8 cycles (``COMPACK_TIMEOUT``) after the last response beat.
-The home sends that cluster no snoop for the line before the CompAck
-arrives. A CompAck that is late is logged, raises ``IRQ_STATUS[1]``, and the
-line is released as if it had come. A late CompAck is then dropped.
+not, at most 2 cycles (``COMPACK_TIMEOUT``) after the last response beat.
+If the last beat is on the pins in cycle ``b``, CompAck must be on the pins
+by ``b + 2``. That is what a cluster with registered inputs and outputs
+needs: it takes the beat into its input register at the end of ``b`` and
+drives CompAck from its output register in ``b + 2``. CompAck says only
+that the response has arrived. A cluster that installs the line more slowly
+must still take every snoop in order behind its own grant, which it has to
+do anyway because snoops can come in any cycle. CompAck shares the
+response channel with snoop responses, so a cluster must leave it a slot,
+for example by sending CompAck ahead of any snoop response that still has
+time in its own contract. The home sends that cluster
+no snoop for the line before the CompAck arrives. A CompAck that is late is
+logged, raises ``IRQ_STATUS[1]``, and the line is released as if it had
+come, in the same cycle an in-time CompAck on the contract's last cycle
+would have released it. A late CompAck is then dropped. Software may raise
+``COMPACK_TIMEOUT`` for a slower cluster, and the latency bounds then grow
+by the same number of cycles per line hold.
 
 Snoops and snoop responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -898,11 +911,17 @@ the line without data.
      - Port holds a write-back of the line
      - Outcome
    * - SnpUnique or SnpCleanInvalid
-     - yes
+     - yes, still waiting for admission
      - The port sends the response on with data and ``pass_dirty`` = 1 and
        replays the buffered beats, holding the response until the first
        beat is buffered. The write-back is superseded. It later completes
        with a normal response, writes nothing and changes no filter state.
+   * - SnpUnique or SnpCleanInvalid
+     - yes, admitted
+     - The port sends the line as dirty data in the same way. The
+       write-back is not superseded. It keeps its place on the line's
+       chain and completes with a normal response, but its own data is
+       stale from then on and is never written over the line.
    * - SnpShared
      - yes
      - The port sends a copy of the line as clean data. The write-back stays
@@ -916,6 +935,22 @@ Before it is admitted, cluster 1's ReadUnique of L sends SnpUnique to cluster
 0, which answers "I, no data". Cluster 0's port turns this into "I, data,
 dirty" with v1, so cluster 1 receives v1 as UD. The write-back then
 completes without writing v1 over anything cluster 1 has done since.
+
+The port decides in the cycle after the answer reaches the pins. A
+write-back that has left the admission queue by then counts as admitted,
+which a cluster sees as the request credit for it arriving no later than
+two cycles after the answer. An admitted write-back is never superseded,
+because with lookups run ahead its lookup may already have allocated an
+SLC way for the line. It must not write its own data either. Transactions
+admitted between the snooping one and the write-back come before it on the
+chain, and one of them can write a newer value. For example, cluster 1
+gets v1 as UD and stores v2, cluster 3's CleanInvalid (admitted before the
+write-back) writes v2 into the SLC, and the write-back of v1 comes next. A
+write of v1 there would lose v2. The home therefore writes nothing from
+such a buffer. In the built design the lookup of a chain entry runs only
+when the line is handed to it, after the crossing, so the write-back
+allocates nothing either. A design that runs lookups ahead must fill such a
+way with the newest line that the chain passes on.
 
 A write-back is superseded only by a round that is in time. If the round of
 an invalidating crossing times out, the write-back stays live, whether the
@@ -1077,6 +1112,17 @@ that cluster.
   is never lost with a dropped answer (see `Write-back crossing`_).
 
 A back-invalidation that times out is logged as a lost line.
+
+A round that times out ends no later than a round answered in time on the
+contract's last cycle, so the late cluster never makes a round longer. What
+a late answer does cost is work after the round, in the transaction that
+saw it: the in-time dirty line goes to memory, the SLC way is dropped and
+the filter is rewritten, which can start one more back-invalidation. That
+transaction is usually another requester's, so the bounds of `Latency
+bound <latency.rst>`_ for requesters other than the late cluster hold only
+while every cluster keeps the snoop contract. A missing CompAck, by
+contrast, costs nothing beyond the CompAck contract (see `Responses and
+CompAck`_).
 
 Back-invalidation
 ~~~~~~~~~~~~~~~~~
@@ -2105,7 +2151,7 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
    * - 0x018
      - ``COMPACK_TIMEOUT``
      - RW
-     - [7:0] CompAck contract in cycles, reset 8
+     - [7:0] CompAck contract in cycles, reset 2
    * - 0x01C
      - ``IRQ_STATUS``
      - W1C
@@ -2437,8 +2483,9 @@ requests can meet on one address or resource.
        in `Responses and errors`_.
    * - Snoop meets a buffered write-back of the line
      - As in `Write-back crossing`_. An invalidating snoop takes the data
-       and supersedes the write-back. SnpShared gets a clean copy and the
-       write-back stays live.
+       as dirty, and supersedes the write-back only while it waits for
+       admission. SnpShared gets a clean copy and the write-back stays
+       live.
    * - WriteCleanFull response and a snoop from the next transaction on
        the line
      - The cluster may take them in either order. It keeps the lower of

@@ -27,10 +27,10 @@ is never reached.
      - CPU time
    * - ``protocol.m``
      - 3 clusters, 2 lines, 1 filter entry, 2 requests in flight
-     - 4,091,207
-     - 16,794,595
-     - 57 s
-     - 7.5 min
+     - 4,528,996
+     - 24,418,955
+     - not measured (44 min on 2 threads of a busy machine)
+     - 10 min
    * - ``pipeline.m``
      - 3 tracker entries, 3 lines, 2 clusters, 2 filter ways, 2 SLC ways
      - 875,815
@@ -96,10 +96,10 @@ The model checks in every state that
 Any message that its receiver does not expect in its state is an error,
 for example a dataless unique grant to a cluster in I or a snoop that
 overtakes a grant. The checker also reports a deadlock, a state from which
-every rule leads back to the same state. Eight ``cover`` properties make sure the
+every rule leads back to the same state. Nine ``cover`` properties make sure the
 run reaches the races this model is for, among them a write-back
-superseded by SnpUnique or SnpCleanInvalid, a SnpShared that meets a live
-write-back, a snoop response held for write data, and a back-invalidation
+superseded by SnpUnique or SnpCleanInvalid, an invalidating snoop that
+meets an admitted write-back, a SnpShared that meets a live write-back, a snoop response held for write data, and a back-invalidation
 or CleanShared that invalidates a cluster whose CleanUnique is queued.
 
 To stay within five minutes, each cluster has at most one request in
@@ -214,9 +214,14 @@ Cluster protocol:
 3. A cluster sends its write-back request no later than a snoop response
    that answers a snoop of that line without data.
 4. An invalidating snoop that meets a write-back takes the buffered line
-   as dirty data and supersedes the write-back. The write-back later
-   completes with state I, writes nothing and changes no filter state. A
-   SnpShared gets a clean copy, and the write-back stays live.
+   as dirty data. If the write-back is still waiting for admission it is
+   superseded, and it later completes with state I, writes nothing and
+   changes no filter state. An admitted write-back is not superseded. It
+   updates the filter in its turn but never writes its stale data, because
+   a transaction between it and the snooper can write a newer value first
+   (PM-9). A SnpShared gets a clean copy, and the write-back stays live.
+   In the model every crossing answer may find its write-back admitted or
+   still waiting, so both cases are checked.
 5. While a write-back of a line is in flight, its cluster answers every
    snoop of that line without data and does not store to the line (PM-1).
 6. A WriteCleanFull response can only lower the cluster's state. The
@@ -388,6 +393,22 @@ but they cannot tell which trial met the cycle exactly.
        response arrives, and the reader gets the written line as UC (SC).
        Rounds that send the read early, where it may be serialized first,
        are checked against the model in the order seen.
+   * - PM-9
+     - Cluster 1 holds L2 UD (v1) and sends WriteBackFull, which is admitted
+       behind cluster 0's MakeUnique of L2. The SnpCleanInvalid crosses the
+       buffered write-back, cluster 0 gets UCE and stores v2, and a
+       back-invalidation placed ahead of the write-back writes v2 to
+       memory. An admitted write-back that still writes its data then puts
+       v1 over v2 ("the latest data is lost").
+     - 4
+     - ``test_crossing_admitted_writeback``. The owner sends WriteBackFull
+       just after a SnpUnique reaches it and answers without data up to
+       the contract's edge, so some write-backs are admitted before the
+       answer and some are not. Expected: the reader gets v1 as UD either
+       way, and a superseded write-back writes nothing. In the last rounds
+       a CleanInvalid of a third cluster is admitted between the ReadUnique
+       and the write-back and writes the reader's v2. Expected: a later
+       read returns v2, not the write-back's v1.
 
 .. list-table:: Pipeline model
    :header-rows: 1

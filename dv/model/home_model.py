@@ -40,7 +40,11 @@ class PortWrite:
     opcode: Req
     data: bytes
     superseded: bool = False
-    admitted: bool = False
+    stale: bool = False
+    admitted: object = None
+
+    def admitted_before_crossing(self):
+        return self.admitted is not None and self.admitted()
 
 
 @dataclass
@@ -293,10 +297,13 @@ class HomeModel:
             if opcode == Snp.SHARED:
                 answer = SnoopAnswer(answer.state, pending.data, False)
             else:
-                # An admitted write-back may already own an SLC way, so it
-                # still writes and the snoop only gets a dirty copy
+                # An admitted write-back keeps its place on the chain, but its
+                # data is now older than what the snooper may write before it
                 answer = SnoopAnswer(State.I, pending.data, True)
-                pending.superseded = not pending.admitted
+                if pending.admitted_before_crossing():
+                    pending.stale = True
+                else:
+                    pending.superseded = True
         self.set_copy(cluster, line, answer.state, self.copy_data(cluster, line))
         return answer
 
@@ -332,10 +339,12 @@ class HomeModel:
 
     # Cluster requests
 
-    def issue_write(self, cluster, opcode, line, data):
-        """A write-back or write-clean leaves the cluster with its data."""
+    def issue_write(self, cluster, opcode, line, data, admitted=None):
+        """A write-back or write-clean leaves the cluster with its data.
+        admitted tells, once asked, whether the write-back had left the
+        port's admission queue when an invalidating snoop crossed it."""
         state = self.copy_state(cluster, line)
-        self.port_writes[cluster][line] = PortWrite(Req(opcode), bytes(data))
+        self.port_writes[cluster][line] = PortWrite(Req(opcode), bytes(data), admitted=admitted)
         if opcode == Req.WRITE_BACK_FULL:
             self.set_copy(cluster, line, State.I)
         elif state == State.UD:
@@ -346,7 +355,7 @@ class HomeModel:
     def admit_write(self, cluster, line):
         """The write-back has left its port's admission queue, so a later
         invalidating snoop no longer supersedes it."""
-        self.port_writes[cluster][line].admitted = True
+        self.port_writes[cluster][line].admitted = lambda: True
 
     def issue_evict(self, cluster, line):
         self.set_copy(cluster, line, State.I)
@@ -534,7 +543,8 @@ class HomeModel:
         if pending.superseded:
             outcome.superseded = True
             return
-        self.write_poc(line, pending.data, region)
+        if not pending.stale:
+            self.write_poc(line, pending.data, region)
         if region.shareable:
             self.release_presence(cluster, line)
 
@@ -543,7 +553,8 @@ class HomeModel:
         if pending.superseded:
             outcome.superseded = True
             return
-        self.write_poc(line, pending.data, region)
+        if not pending.stale:
+            self.write_poc(line, pending.data, region)
         outcome.state = State.UC
         entry = self.filter.entry(line) if region.shareable else None
         if region.shareable and (entry is None or cluster not in entry.presence):

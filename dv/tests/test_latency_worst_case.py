@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge, Timer
 
 from lib.admission import TC_ENTRIES
 from lib.bounds import line_terms, slot_wait
-from lib.cluster_agent import SNOOP_CONTRACT, SnoopPlan
+from lib.cluster_agent import COMPACK_CONTRACT, SNOOP_CONTRACT, SnoopPlan
 from lib.latency import CLUSTER_ELIGIBLE, LatencyChecker, line_bound, reset_table
 from lib.maint import CMD_START, MAINT_CMD, Maintenance, by_address
 from lib.registers import CLUSTERS, IO_PORTS, MAX_LATENCY, STATUS, RegionSetting
@@ -25,7 +25,6 @@ REQUIRED_BOUND = 384
 # cluster, so the case needs two time-critical entries for cluster 0
 TWO_FOR_EVERY_CLUSTER = 0xAA
 TC_LIMITS = {cluster: 2 for cluster in range(4)}
-COMPACK_CONTRACT = 8
 
 # Pin cycles of the requests relative to the start of the frame. The
 # measured cluster's own slot is slot 0. Its first request (the line that

@@ -12,7 +12,7 @@ from model.encodings import (
 )
 
 SNOOP_CONTRACT = 24
-COMPACK_CONTRACT = 8
+COMPACK_CONTRACT = 2
 REQUEST_CREDITS = 4
 WRITE_CREDITS = 2
 HOME_CREDIT_LIMIT = 15
@@ -51,6 +51,8 @@ class Txn:
     reserved_response: bool = False
     reserved_data: bool = False
     pause_after_beat: int = None
+    admit_credit_cycle: int = None
+    crossing_cycle: int = None
     cancelled: bool = False
     reset: bool = False
     answered: Event = field(default_factory=Event)
@@ -66,6 +68,13 @@ class Txn:
         if self.reserve_cycle is not None:
             cycles.append(self.reserve_cycle)
         return max(cycles)
+
+    def admitted_before_crossing(self):
+        """The port decides a crossing in the cycle after the answer, and a
+        write-back that left its admission queue by then is admitted. Its
+        request credit comes back one cycle after it leaves."""
+        return self.admit_credit_cycle is not None and self.crossing_cycle is not None \
+            and self.admit_credit_cycle <= self.crossing_cycle + 2
 
     @property
     def latency(self):
@@ -156,7 +165,7 @@ class Pins:
 
 class ClusterAgent:
     def __init__(self, env, index, seed, slow_credits=False, response_credits=HOME_CREDIT_LIMIT,
-                 data_credits=HOME_CREDIT_LIMIT, snoop_delay=(1, 14), compack_delay=(1, 5)):
+                 data_credits=HOME_CREDIT_LIMIT, snoop_delay=(1, 14), compack_delay=(1, COMPACK_CONTRACT)):
         self.manual_credits = False
         self.grant_from = 0
         self.env = env
@@ -183,6 +192,8 @@ class ClusterAgent:
     def reset_state(self):
         self.cache.reset()
         self.request_credits = 0
+        self.initial_request_credits = REQUEST_CREDITS
+        self.awaiting_admission = []
         self.write_credits = 0
         self.home_response_held = 0
         self.home_data_held = 0
@@ -321,6 +332,12 @@ class ClusterAgent:
     def sample(self, cycle, activity):
         pins = self.pins
         if activity & 1:
+            # After the first four, each request credit marks the oldest
+            # request leaving the admission queue
+            if self.initial_request_credits:
+                self.initial_request_credits -= 1
+            elif self.awaiting_admission:
+                self.awaiting_admission.pop(0).admit_credit_cycle = cycle
             self.request_credits += 1
             self.request_credit_cycles.append(cycle)
             if self.request_credits > REQUEST_CREDITS:
@@ -543,6 +560,13 @@ class ClusterAgent:
             if chosen is not None:
                 delay = chosen
                 txn.late_compack = delay > COMPACK_CONTRACT
+            if chosen is None:
+                # CompAck and snoop answers share the response channel, so a
+                # CompAck moves off a cycle that an answer is fixed to
+                fixed = {item.earliest for item in self.response_items if item.earliest >= item.deadline}
+                free = [when for when in range(cycle + 1, cycle + COMPACK_CONTRACT + 1) if when not in fixed]
+                if cycle + delay in fixed and free:
+                    delay = free[-1] - cycle
             self.compack_wait[txn.line] = txn
             self.response_items.append(ResponseItem(RspKind.COMPACK, txn.txn_id, cycle + delay,
                                                     cycle + COMPACK_CONTRACT, txn=txn))
@@ -675,6 +699,7 @@ class ClusterAgent:
         txn.issue_cycle = cycle
         self.outstanding[txn.txn_id] = txn
         self.sent_order.append(txn)
+        self.awaiting_admission.append(txn)
         self.history.append(txn)
         del self.history[:-HISTORY]
         line = txn.line
@@ -761,6 +786,10 @@ class ClusterAgent:
             snoop.response_cycle = cycle
             if item.deferred:
                 self.answer_deferred(item, cycle)
+            crossed = self.writes_pending.get(snoop.line)
+            if crossed is not None and snoop.opcode != Snp.SHARED and snoop.answer.data is None \
+                    and crossed.crossing_cycle is None:
+                crossed.crossing_cycle = cycle
             self.close_snoop(snoop)
 
     def close_snoop(self, snoop):
