@@ -132,11 +132,23 @@ Tracker
 The tracker has 16 entries and is where the order of transactions on a line
 is decided. A new entry compares its line against every live entry. If the
 line is free, the entry is released at once. If not, it joins the end of
-that line's chain and is released when the entry ahead is done with the
-line. An entry is done with its line when its last response beat has left,
-its CompAck is in and its SLC writes are finished. It stays allocated a
-little longer, until its back-invalidation and any DRAM read it started have
-also finished.
+that line's chain and is released when the entry ahead hands the line over.
+An entry hands the line over when its last response beat has left and its
+CompAck is in (or its timer ran out), provided its writes into the memory
+write queue have been taken and any unused SLC way is given back. An SLC
+write it still owes for the line does not hold the line. The entry stays on
+the chain until that write is taken, its way stays pinned, and the entry
+behind waits for it before it reads or writes the line in the SLC or DRAM,
+so writes of a line still reach the SLC in chain order. For example, a
+cluster write-back hands the line over as soon as its Comp has left, and the
+ReadShared behind it runs its lookup and snoop round while the write-back's
+line is still waiting for the SLC data port, then reads the written line. An
+entry
+stays allocated a little longer, until its back-invalidation and any DRAM
+read it started have also finished.
+
+Write-queue writes still hold the line, because the DRAM read of the entry
+behind is issued with its lookup answer and must find the queued line.
 
 The entries share the port buffer read, the lookup pipeline, the snoop
 round issue, the SLC data port and the port into the memory write queue,

@@ -2376,8 +2376,9 @@ requests can meet on one address or resource.
      - Outcome
    * - Two requesters, same line
      - Serialized in admission order. The second starts when the first has
-       sent its last response beat, received its CompAck and finished its
-       SLC writes.
+       sent its last response beat and received its CompAck. Its SLC and DRAM
+       accesses of the line wait until every SLC write of the first has been
+       taken, so it reads what the first wrote and its own write lands after.
    * - One cluster, same line
      - Not allowed. A cluster keeps one transaction per line in flight and
        waits for a write-back's response before a new request to the line.

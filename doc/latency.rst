@@ -56,16 +56,17 @@ Terms
        upper bound.
      - 3
    * - ``S``
-     - Service, from release to the cycle the last response beat leaves
-       the home. The snoop round, the DRAM read and the SLC read run side by
-       side, so only the longest counts.
+     - Service, from the start (see `Hold paths`_) to the cycle the last
+       response beat leaves the home. The snoop round, the DRAM read and the
+       SLC read run side by side, so only the longest counts.
      - ``t + 2 + Wch`` (see `Hold paths`_). 112 for an urgent cluster read,
        123 with write data.
    * - ``H``
-     - Time one cluster or IO predecessor holds the line, from its release
-       to the release of the next transaction on the line. It ends when the
-       last response beat has left, CompAck is in, and every SLC write,
-       write-queue write and SLC way drop owed for the line is done.
+     - Time one cluster or IO predecessor keeps the line, from its start to
+       the end of its claim, which is no earlier than the start of the next
+       transaction on the line. The claim ends when the last response beat
+       has left, CompAck is in, and every SLC write, write-queue write and
+       SLC way drop owed for the line has been taken.
      - Longest of the four hold paths. 140 for an urgent cluster entry.
    * - ``P(r)``
      - Number of other clusters and AXI ports that can reach the line,
@@ -134,7 +135,20 @@ The components without any wait are the following.
 Hold paths
 ~~~~~~~~~~
 
-A released entry settles (every source of its outcome has answered) after
+An entry is released when the entry ahead hands the line over (its last
+response beat has left, its CompAck is in, its write-queue writes are taken
+and any unused SLC way is given back). An SLC write that the entry ahead
+still owes does not hold the line, but it keeps that entry's claim, and the
+entry behind reads and writes the line in the SLC or DRAM only after every
+claim ahead has ended. We call the first cycle in which an entry is released
+and every claim ahead has ended its start. The entry may already have read
+its port buffer, passed the lookup and issued its snoop round by then, and
+each of those ends no later than it would from the start, so every path
+below is an upper bound counted from the start. Each entry's start is no
+later than the end of the claim ahead, so the holds add up along a chain as
+before.
+
+A started entry settles (every source of its outcome has answered) after
 ``t`` cycles, answers, and then finishes the work it owes the line. The
 waits ``W...`` are those of the entry's class from the next section.
 
@@ -366,8 +380,9 @@ case, so the bound is not yet proven for the traffic that causes it.
      - Derivation and status
    * - Hand-over on a chain
      - ``H``, ``B``
-     - The next entry is released in the first cycle after a claim ends,
-       so a hand-over adds no cycle beyond the hold terms.
+     - The next entry is released in the first cycle after the hand-over
+       and starts in the first cycle after the claim ends, so a hand-over
+       adds no cycle beyond the hold terms.
    * - Port buffer read of write data
      - ``S`` (``Wbuf``)
      - One shared read port with the class arbiter. 10 cycles for an
@@ -661,7 +676,11 @@ The requirement for a cluster in the first case is at most 384 cycles, and
 that stays the target. The sound bound is 846 cycles, so the target is
 missed by 462 cycles. The memory write queue no longer adds a room wait to
 the holds, and what remains is the contention of 12 urgent entries at every
-shared resource and a DRAM read inside every hold of the chain.
+shared resource and a DRAM read inside every hold of the chain. The
+successor is now released when the entry ahead hands the line over, before
+that entry's SLC write is taken, but it still reads the line from the SLC
+or DRAM after that write, so the figures do not change until a successor
+takes the line from the entry ahead.
 
 The cuts below could close part of the gap. Each estimate is for the first
 case from the hold paths, alone and then on top of the rows above it. None

@@ -1,8 +1,9 @@
 // Proof wrapper of the tracker's same-line chains
 //
 // The chain module runs alone. Its entries are modelled here from their
-// contract with it: an entry takes its own claim at admission, passes the
-// lookup only while released, and drops its own claim only after passing. A
+// contract with it: an entry takes its own claim and the line at admission,
+// passes the lookup only while released, hands the line over only after
+// passing, and drops its own claim only once it has handed the line over. A
 // lookup answer may add a back-invalidation claim and, on the first lookup, a
 // dirty SLC victim claim. A back-invalidation claim is dropped only once it is
 // released, and a victim claim at any time. Only the first UsedEntries entries
@@ -27,6 +28,7 @@ module slh_tracker_chain_formal
     input logic                           answer_sv_valid_i,
     input logic [           LineBits-1:0] answer_sv_line_i,
 
+    input logic [UsedEntries-1:0] hold_drop_i,
     input logic [UsedEntries-1:0] own_drop_i,
     input logic [UsedEntries-1:0] bi_drop_i,
     input logic [UsedEntries-1:0] sv_drop_i,
@@ -51,6 +53,7 @@ module slh_tracker_chain_formal
 
   // Claims of the modelled entries
   logic        [UsedEntries-1:0] own_claim_q;
+  logic        [UsedEntries-1:0] hold_q;
   small_line_t [UsedEntries-1:0] line_q;
   logic        [UsedEntries-1:0] passed_q;
   logic        [UsedEntries-1:0] bi_claim_q;
@@ -60,6 +63,7 @@ module slh_tracker_chain_formal
 
   // Chains
   logic        [ NumEntries-1:0] own_claim;
+  logic        [ NumEntries-1:0] hold;
   line_addr_t  [ NumEntries-1:0] line;
   logic        [ NumEntries-1:0] passed;
   logic        [ NumEntries-1:0] bi_claim;
@@ -67,10 +71,12 @@ module slh_tracker_chain_formal
   logic        [ NumEntries-1:0] sv_claim;
   line_addr_t  [ NumEntries-1:0] sv_line;
   logic        [ NumEntries-1:0] released;
+  logic        [ NumEntries-1:0] clear;
   logic        [ NumEntries-1:0] bi_released;
 
   always_comb begin
     own_claim = '0;
+    hold = '0;
     line = '0;
     passed = '0;
     bi_claim = '0;
@@ -79,6 +85,7 @@ module slh_tracker_chain_formal
     sv_line = '0;
     for (int e = 0; e < UsedEntries; e++) begin
       own_claim[e] = own_claim_q[e];
+      hold[e] = hold_q[e];
       line[e] = line_addr_t'(line_q[e]);
       passed[e] = passed_q[e];
       bi_claim[e] = bi_claim_q[e];
@@ -101,6 +108,7 @@ module slh_tracker_chain_formal
       .answer_sv_valid_i(answer_sv_valid_i),
       .answer_sv_line_i (line_addr_t'(answer_sv_line_i)),
       .own_claim_i      (own_claim),
+      .hold_i           (hold),
       .line_i           (line),
       .passed_i         (passed),
       .bi_claim_i       (bi_claim),
@@ -108,6 +116,7 @@ module slh_tracker_chain_formal
       .sv_claim_i       (sv_claim),
       .sv_line_i        (sv_line),
       .released_o       (released),
+      .clear_o          (clear),
       .bi_released_o    (bi_released),
       .waiting_o        ()
   );
@@ -129,6 +138,7 @@ module slh_tracker_chain_formal
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
       own_claim_q <= '0;
+      hold_q <= '0;
       line_q <= '0;
       passed_q <= '0;
       bi_claim_q <= '0;
@@ -139,6 +149,9 @@ module slh_tracker_chain_formal
       chained_q <= 1'b0;
     end else begin
       for (int e = 0; e < UsedEntries; e++) begin
+        if (hold_drop_i[e]) begin
+          hold_q[e] <= 1'b0;
+        end
         if (own_drop_i[e]) begin
           own_claim_q[e] <= 1'b0;
         end
@@ -164,6 +177,7 @@ module slh_tracker_chain_formal
 
       if (adm_valid_i) begin
         own_claim_q[adm_entry_i] <= 1'b1;
+        hold_q[adm_entry_i] <= 1'b1;
         line_q[adm_entry_i] <= adm_line_i;
         passed_q[adm_entry_i] <= 1'b0;
       end
@@ -195,7 +209,7 @@ module slh_tracker_chain_formal
         assume (!own_claim_q[adm_entry_i] && !bi_claim_q[adm_entry_i] && !sv_claim_q[adm_entry_i]);
       end
       if (answer_valid_i) begin
-        assume (own_claim_q[answer_entry_i]);
+        assume (hold_q[answer_entry_i]);
         assume (!(adm_valid_i && (adm_entry_i == answer_entry_i)));
         if (answer_access_i) begin
           assume (!passed_q[answer_entry_i] && released[answer_entry_i]);
@@ -204,8 +218,11 @@ module slh_tracker_chain_formal
         end
       end
       for (int e = 0; e < UsedEntries; e++) begin
+        if (hold_drop_i[e]) begin
+          assume (hold_q[e] && passed_q[e]);
+        end
         if (own_drop_i[e]) begin
-          assume (own_claim_q[e] && passed_q[e]);
+          assume (own_claim_q[e] && passed_q[e] && (!hold_q[e] || hold_drop_i[e]));
         end
         if (bi_drop_i[e]) begin
           assume (bi_claim_q[e] && bi_released[e]);
@@ -223,8 +240,9 @@ module slh_tracker_chain_formal
       for (int e = 0; e < UsedEntries; e++) begin
         for (int f = 0; f < UsedEntries; f++) begin
           if (e != f) begin
-            // Exclusive ownership: one released entry per line
-            assert (!(released[e] && released[f] && (line_q[e] == line_q[f])));
+            // Exclusive ownership: one released entry per line holds it
+            assert (!(released[e] && released[f] && hold_q[e] && hold_q[f] &&
+                      (line_q[e] == line_q[f])));
             // A back-invalidation never runs beside a holder of its line
             assert (!(bi_claim_q[e] && bi_released[e] && released[f] && passed_q[f] &&
                       (bi_line_q[e] == line_q[f])));
@@ -237,14 +255,19 @@ module slh_tracker_chain_formal
       end
 
       // Admission order: an entry admitted behind a live claim on its line is
-      // not released while that claim is held
-      if (ahead_q && own_claim_q[first_i]) begin
+      // not released before that entry hands the line over, and its line is
+      // not clear while that claim is live
+      if (ahead_q && hold_q[first_i]) begin
         assert (!released[second_i]);
+      end
+      if (ahead_q && own_claim_q[first_i]) begin
+        assert (!clear[second_i]);
       end
 
       // The proof is not vacuous: a chain forms and is released in turn, and a
       // back-invalidation holds back an entry on its line
       cover (chained_q && !ahead_q && released[second_i]);
+      cover (ahead_q && released[second_i] && !clear[second_i]);
       cover ((bi_claim_q & bi_released[UsedEntries-1:0]) != '0 && own_claim_q[first_i] &&
              !passed_q[first_i] && !released[first_i] && (bi_line_q[second_i] == line_q[first_i]));
     end

@@ -109,6 +109,7 @@ module slh_tracker
   // Entry outputs
   entry_mask_t                    busy;
   entry_mask_t                    own_claim;
+  entry_mask_t                    hold;
   line_addr_t    [NumEntries-1:0] line;
   entry_mask_t                    passed;
   entry_mask_t                    bi_claim;
@@ -116,6 +117,7 @@ module slh_tracker
   entry_mask_t                    sv_claim;
   line_addr_t    [NumEntries-1:0] sv_line;
   entry_mask_t                    released;
+  entry_mask_t                    clear;
   entry_mask_t                    bi_released;
   entry_mask_t                    buf_req;
   requester_t    [NumEntries-1:0] requester;
@@ -403,8 +405,9 @@ module slh_tracker
   end
 
   // Memory writes, urgent first. Two writes of one line never wait here
-  // together, because an entry hands its line on only once its write is in
-  // the queue, so the queue still sees each line's writes in age order. The
+  // together, because an entry writes its line only once the writes of the
+  // entries ahead are taken, so the queue still sees each line's writes in age
+  // order. The
   // queue gives a freed line to a tracker write before the victim buffer, so
   // after each tracker write that went in while a victim waited, the tracker
   // holds back until that victim is in.
@@ -494,9 +497,11 @@ module slh_tracker
         .adm_valid_i        (adm_valid_i && (adm_i.entry == entry_t'(e))),
         .adm_i              (adm_i),
         .released_i         (released[e]),
+        .clear_i            (clear[e]),
         .bi_released_i      (bi_released[e]),
         .busy_o             (busy[e]),
         .own_claim_o        (own_claim[e]),
+        .hold_o             (hold[e]),
         .line_o             (line[e]),
         .passed_o           (passed[e]),
         .bi_claim_o         (bi_claim[e]),
@@ -579,6 +584,7 @@ module slh_tracker
       .answer_sv_valid_i(lookup_rsp_i.slc_victim_valid && lookup_rsp_i.slc_victim_dirty),
       .answer_sv_line_i (lookup_rsp_i.slc_victim_line),
       .own_claim_i      (own_claim),
+      .hold_i           (hold),
       .line_i           (line),
       .passed_i         (passed),
       .bi_claim_i       (bi_claim),
@@ -586,6 +592,7 @@ module slh_tracker
       .sv_claim_i       (sv_claim),
       .sv_line_i        (sv_line),
       .released_o       (released),
+      .clear_o          (clear),
       .bi_released_o    (bi_released),
       .waiting_o        (waiting_o)
   );

@@ -3,8 +3,10 @@
 // Every entry claims its own line from admission until it finishes with it,
 // and may later claim a back-invalidation line and a dirty SLC victim line.
 // A new entry waits for every live claim on its line, so entries on one line
-// run in admission order. A back-invalidation waits for the entries on its
-// line that have passed the lookup, and the ones that have not wait for it.
+// run in admission order. It is released when every entry ahead has handed
+// the line over, and its line is clear once their SLC writes are taken too.
+// A back-invalidation waits for the entries on its line that have passed the
+// lookup, and the ones that have not wait for it.
 `include "slh_assert.svh"
 
 module slh_tracker_chain
@@ -28,6 +30,7 @@ module slh_tracker_chain
 
     // Claims held by the entries
     input logic       [NumEntries-1:0] own_claim_i,
+    input logic       [NumEntries-1:0] hold_i,
     input line_addr_t [NumEntries-1:0] line_i,
     input logic       [NumEntries-1:0] passed_i,
     input logic       [NumEntries-1:0] bi_claim_i,
@@ -36,6 +39,7 @@ module slh_tracker_chain
     input line_addr_t [NumEntries-1:0] sv_line_i,
 
     output logic [NumEntries-1:0] released_o,
+    output logic [NumEntries-1:0] clear_o,
     output logic [NumEntries-1:0] bi_released_o,
     output logic [NumEntries-1:0] waiting_o
 );
@@ -142,11 +146,13 @@ module slh_tracker_chain
   // Release
   // A wait ends in the first cycle its claim is no longer held, one cycle
   // before the wait bit clears, because every hand-over on a chain counts in
-  // the line hold terms of the latency bound.
+  // the line hold terms of the latency bound. An entry ahead that still owes
+  // an SLC write keeps its claim but no longer holds the line.
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
-      released_o[e] = own_claim_i[e] && ((wait_own_q[e] & own_claim_i) == '0) &&
+      released_o[e] = own_claim_i[e] && ((wait_own_q[e] & hold_i) == '0) &&
           ((wait_bi_q[e] & bi_claim_i) == '0) && ((wait_sv_q[e] & sv_claim_i) == '0);
+      clear_o[e] = released_o[e] && ((wait_own_q[e] & own_claim_i) == '0);
       bi_released_o[e] = ((bi_wait_own_q[e] & own_claim_i) == '0) &&
           ((bi_wait_sv_q[e] & sv_claim_i) == '0);
       waiting_o[e] = own_claim_i[e] && !passed_i[e] &&
@@ -174,7 +180,8 @@ module slh_tracker_chain
       for (int f = 0; f < NumEntries; f++) begin
         if (e != f) begin
           mutual_wait |= waits_for[e][f] && waits_for[f][e];
-          shared_release |= released_o[e] && released_o[f] && (line_i[e] == line_i[f]);
+          shared_release |= released_o[e] && released_o[f] && hold_i[e] && hold_i[f] &&
+              (line_i[e] == line_i[f]);
           bi_meets_holder |= bi_claim_i[e] && bi_released_o[e] && released_o[f] && passed_i[f] &&
               (bi_line_i[e] == line_i[f]);
         end
@@ -184,21 +191,26 @@ module slh_tracker_chain
 
   `SLH_ASSERT(NoSelfWait, !self_wait)
   `SLH_ASSERT(ChainsAcyclic, !mutual_wait)
-  `SLH_ASSERT(OneReleasedEntryPerLine, !shared_release)
+  `SLH_ASSERT(OneHolderPerLine, !shared_release)
+  `SLH_ASSERT(HoldWithinClaim, (hold_i & ~own_claim_i) == '0)
   `SLH_ASSERT(BackInvalAloneOnLine, !bi_meets_holder)
   `SLH_ASSERT(
       AdmittedEntryHoldsNothing,
       adm_valid_i |-> !own_claim_i[adm_entry_i] && !bi_claim_i[adm_entry_i] && !sv_claim_i[adm_entry_i])
-  `SLH_ASSERT(AnswerFromLiveEntry, answer_valid_i |-> own_claim_i[answer_entry_i])
+  `SLH_ASSERT(AnswerFromLiveEntry, answer_valid_i |-> hold_i[answer_entry_i])
   `SLH_ASSERT(PassedEntryReleased, (own_claim_i & passed_i & ~released_o) == '0)
 
-  // An entry admitted behind a live claim on its line waits for it
+  // An entry admitted behind a live claim on its line waits for its hand-over,
+  // and its line is clear only once that claim has ended
   for (genvar e = 0; e < NumEntries; e++) begin : gen_order_ahead
     for (genvar f = 0; f < NumEntries; f++) begin : gen_order_behind
       if (e != f) begin : gen_pair
         `SLH_ASSERT(ReleasedInAdmissionOrder,
                     adm_valid_i && (adm_entry_i == entry_t'(f)) && adm_hit_own[e] |=>
-                    !released_o[f] until !own_claim_i[e])
+                    !released_o[f] until !hold_i[e])
+        `SLH_ASSERT(ClearAfterWritesAhead,
+                    adm_valid_i && (adm_entry_i == entry_t'(f)) && adm_hit_own[e] |=>
+                    !clear_o[f] until !own_claim_i[e])
       end
     end
   end
@@ -214,6 +226,7 @@ module slh_tracker_chain
   `SLH_COVER(TermAChecked, adm_valid_i && adm_clear)
 
   `SLH_COVER(EntryChained, adm_valid_i && (adm_hit_own != '0))
+  `SLH_COVER(ReleasedBeforeClear, (released_o & ~clear_o) != '0)
   `SLH_COVER(EntryBehindBackInval, new_bi && ((bi_hit_own & ~passed_i) != '0))
 
 endmodule

@@ -4,8 +4,9 @@
 // its line is released it reads the port buffer if the class has write data,
 // passes the lookup, and then runs its own snoop round, back-invalidation,
 // SLC and DRAM accesses and the response side by side, each tracked by its own
-// pending bit. The line is handed on once the response, CompAck and every SLC
-// write owed for it are done, and the entry retires when nothing is left. We
+// pending bit. The line is handed on once the response and CompAck are done,
+// while SLC writes owed for it keep the entry on the chain and wait for the
+// writes of the entries ahead, and the entry retires when nothing is left. We
 // keep the record, the phase and the lookup answer here, and each kind of work
 // in a submodule of its own.
 `include "slh_assert.svh"
@@ -33,9 +34,11 @@ module slh_tracker_entry
 
     // Same-line chain
     input  logic       released_i,
+    input  logic       clear_i,
     input  logic       bi_released_i,
     output logic       busy_o,
     output logic       own_claim_o,
+    output logic       hold_o,
     output line_addr_t line_o,
     output logic       passed_o,
     output logic       bi_claim_o,
@@ -136,6 +139,7 @@ module slh_tracker_entry
   region_attr_t                     region_q;
   stamp_t                           stamp_q;
   logic                             own_claim_q;
+  logic                             hold_q;
 
   // Port buffer
   logic                             buf_need_q;
@@ -254,18 +258,24 @@ module slh_tracker_entry
   assign base_whole = base_full && !dram_err;
 
   // Work still owed on the own line
-  logic line_work;
+  logic hold_work;
+  logic slc_write_owed;
+  logic hand_over;
   logic finish_line;
   logic retire;
 
   // A clean to physical storage hands the line on once its copy is in the
-  // write queue, and only its response waits for the DRAM write response
-  assign line_work = !resolved || (!responded && !persist_wait) || compack_need || write_need ||
-      persist_need || drop_need || rewrite_need || !round_settled || !read_settled ||
-      (lookup_busy_q && (lookup_kind_q != LookupSlcDirty));
-  assign finish_line = own_claim_q && (phase_q == PhaseRun) && !line_work;
-  assign retire = (phase_q == PhaseRun) && !own_claim_q && !line_work && !bi_claim &&
-      !sv_claim && !dram_busy && !lookup_busy_q && !persist_wait;
+  // write queue, and only its response waits for the DRAM write response.
+  // Write-queue writes still hold the line, because a successor's DRAM read is
+  // issued with its lookup answer and must find them in the queue.
+  assign hold_work = !resolved || (!responded && !persist_wait) || compack_need ||
+      (write_need && !write_slc) || persist_need || drop_need || rewrite_need ||
+      !round_settled || !read_settled || (lookup_busy_q && (lookup_kind_q != LookupSlcDirty));
+  assign slc_write_owed = write_need && write_slc;
+  assign hand_over = hold_q && (phase_q == PhaseRun) && !hold_work;
+  assign finish_line = own_claim_q && (phase_q == PhaseRun) && !hold_work && !slc_write_owed;
+  assign retire = (phase_q == PhaseRun) && !own_claim_q && !hold_work && !slc_write_owed &&
+      !bi_claim && !sv_claim && !dram_busy && !lookup_busy_q && !persist_wait;
 
   // What the entry wants from the shared ports
   logic access_ready;
@@ -274,12 +284,12 @@ module slh_tracker_entry
   assign access_ready = (phase_q == PhaseQueued) && released_i && !buf_need_q && !buf_capture_q;
 
   assign want_bi_slc = (phase_q == PhaseRun) && bi_write_need_q && bi_write_slc_q;
-  assign want_own_slc = (phase_q == PhaseRun) && write_need && write_slc && !sv_claim;
+  assign want_own_slc = (phase_q == PhaseRun) && clear_i && write_need && write_slc && !sv_claim;
   assign want_bi_mem = (phase_q == PhaseRun) && bi_write_need_q && !bi_write_slc_q;
-  assign want_own_mem = (phase_q == PhaseRun) && write_need && !write_slc;
+  assign want_own_mem = (phase_q == PhaseRun) && clear_i && write_need && !write_slc;
   // The copy of a clean to physical storage goes to the write queue in the
   // same cycles as its SLC write, from the same buffer
-  assign want_persist_mem = (phase_q == PhaseRun) && persist_need;
+  assign want_persist_mem = (phase_q == PhaseRun) && clear_i && persist_need;
 
   // Requests to the lookup, SLC data and memory write ports
   slh_tracker_entry_requests #(
@@ -436,6 +446,7 @@ module slh_tracker_entry
       region_q <= '0;
       stamp_q <= '0;
       own_claim_q <= 1'b0;
+      hold_q <= 1'b0;
       buf_need_q <= 1'b0;
       buf_capture_q <= 1'b0;
       superseded_q <= 1'b0;
@@ -462,10 +473,12 @@ module slh_tracker_entry
         if (adm_error) begin
           phase_q <= PhaseRun;
           own_claim_q <= 1'b0;
+          hold_q <= 1'b0;
           buf_need_q <= 1'b0;
         end else begin
           phase_q <= PhaseQueued;
           own_claim_q <= 1'b1;
+          hold_q <= 1'b1;
           buf_need_q <= takes_buffer(adm_i.req.op);
         end
       end
@@ -500,6 +513,9 @@ module slh_tracker_entry
         end
       end
 
+      if (hand_over) begin
+        hold_q <= 1'b0;
+      end
       if (finish_line) begin
         own_claim_q <= 1'b0;
       end
@@ -555,6 +571,7 @@ module slh_tracker_entry
       .rst_ni             (rst_ni),
       .adm_valid_i        (adm_valid_i),
       .run_i              (phase_q == PhaseRun),
+      .clear_i            (clear_i),
       .answer_i           (rsp_access),
       .round_open_i       (lookup_rsp_i.snoop_valid && (lookup_rsp_i.snoop_targets != '0)),
       .victim_open_i      (lookup_rsp_i.slc_victim_valid && lookup_rsp_i.slc_victim_dirty),
@@ -669,8 +686,8 @@ module slh_tracker_entry
       .requester_i      (requester_q),
       .op_i             (op_q),
       .urgent_i         (region_q.time_critical),
-      .queued_i         (phase_q == PhaseQueued),
       .released_i       (released_i),
+      .clear_i          (clear_i),
       .own_claim_i      (own_claim_q),
       .last_response_i  (last_response),
       .bi_claim_i       (bi_claim),
@@ -685,6 +702,7 @@ module slh_tracker_entry
   // Outputs
   assign busy_o = phase_q != PhaseFree;
   assign own_claim_o = own_claim_q;
+  assign hold_o = hold_q;
   assign line_o = line_q;
   assign passed_o = phase_q == PhaseRun;
   assign bi_claim_o = bi_claim;
@@ -748,6 +766,23 @@ module slh_tracker_entry
       last_response && ((rsp_state == StateUC) || (rsp_state == StateUD) || (rsp_state == StateUCE)) |-> round_settled)
   `SLH_ASSERT(VictimReadBeforeFill, want_own_slc |-> !sv_claim)
   `SLH_ASSERT(RetireOnlyIdle, retire |-> !round_busy && !bi_round_busy && !dram_busy)
+  `SLH_ASSERT(HoldWithinClaim, hold_q |-> own_claim_q)
+  `SLH_ASSERT(ClaimOnlyForSlcWrite, own_claim_q && !hold_q |-> slc_write_owed || finish_line)
+
+  // No work on the own line before the hand-over of the entries ahead, and no
+  // SLC or memory access of it before their writes are taken
+  `SLH_ASSERT(LookupAfterHandOver, lookup_req_o && pick_access |-> released_i)
+  `SLH_ASSERT(RoundAfterHandOver, round_req_o |-> released_i)
+  `SLH_ASSERT(ResponseAfterHandOver, (rsp_req_o || dat_req_o) && hold_q |-> released_i)
+  `SLH_ASSERT(
+      SlcAfterWritesAhead,
+      slc_req_o && slc_grant_i && (slc_o.access != SlcReadToVictim) && (slc_o.line == line_q) |-> released_i && clear_i)
+  `SLH_ASSERT(QueueAfterWritesAhead,
+              mem_wr_req_o && mem_wr_grant_i && (mem_wr_o.line == line_q) |-> released_i && clear_i)
+  `SLH_ASSERT(DramReadAfterWritesAhead, mem_rd_valid_o |-> released_i && clear_i)
+  `SLH_COVER(HandOverBeforeSlcWrite, hand_over && slc_write_owed)
+  `SLH_COVER(SlcWriteWaitsForWritesAhead,
+             (phase_q == PhaseRun) && write_need && write_slc && !sv_claim && !clear_i)
   `SLH_COVER(SnoopTimeoutSeen, settle && timed_out)
   `SLH_COVER(BackInvalToSlc, want_bi_slc)
 

@@ -16,6 +16,7 @@ module slh_tracker_entry_sources
 
     input logic adm_valid_i,
     input logic run_i,
+    input logic clear_i,
 
     // Access answer of the lookup
     input logic       answer_i,
@@ -100,9 +101,10 @@ module slh_tracker_entry_sources
   assign dram_beat_here = mem_rd_data_valid_i && (mem_rd_data_entry_i == ThisEntry) && dram_busy_q;
   assign queue_line_here = mem_queue_valid_i && (mem_queue_entry_i == ThisEntry) && dram_busy_q;
 
-  // The victim read goes first, because the fill overwrites its way
+  // The victim read goes first, because the fill overwrites its way. The read
+  // of the own line waits until the SLC writes of the entries ahead are taken.
   assign want_victim_read = run_i && victim_claim_q;
-  assign want_slc_read = run_i && slc_read_need_q;
+  assign want_slc_read = run_i && clear_i && slc_read_need_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -2,8 +2,9 @@
 //
 // We count the cycles of each term of the latency bound as the entry lives
 // through it and assert the figure of the entry's class when the term ends. A
-// term counts from the entry's last release, because an entry sent back by the
-// lookup waits again behind a back-invalidation, which is a term of its own.
+// term counts from the first cycle in which the entry is released and the SLC
+// writes of the entries ahead are taken, and again after the lookup sends the
+// entry back behind a back-invalidation, which is a term of its own.
 // Terms that rest on a contract (snoop, CompAck, DRAM read without error) are
 // not checked for a transaction that saw that contract broken. Only simulation
 // builds count.
@@ -30,8 +31,8 @@ module slh_tracker_entry_terms
     input logic       urgent_i,
 
     // Own line
-    input logic queued_i,
     input logic released_i,
+    input logic clear_i,
     input logic own_claim_i,
     input logic last_response_i,
 
@@ -67,10 +68,13 @@ module slh_tracker_entry_terms
   assign limit_hm = own.maint_hold;
   assign limit_b = limits.back_inval;
 
-  // Own line: from the last release to the last response beat and to the end
-  // of the claim
+  // Own line: from the start to the last response beat and to the end of the
+  // claim. The start is the first cycle with the entries ahead handed over and
+  // their SLC writes taken. Successors are released earlier, but each wait of
+  // the own term then starts no later than it did from the old release, so the
+  // terms and their sum along a chain keep their figures.
   logic   release_start;
-  logic   queued_released_q;
+  logic   started_q;
   logic   service_open_q;
   logic   hold_open_q;
   logic   broken_q;
@@ -78,19 +82,24 @@ module slh_tracker_entry_terms
   count_t hold_q;
   logic   maintenance;
 
-  assign release_start = queued_i && released_i && !queued_released_q;
+  assign release_start = own_claim_i && released_i && clear_i && !started_q;
   assign maintenance   = 32'(requester_i) == MaintRequester;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_released_q <= 1'b0;
+      started_q <= 1'b0;
       service_open_q <= 1'b0;
       hold_open_q <= 1'b0;
       broken_q <= 1'b0;
       service_q <= '0;
       hold_q <= '0;
     end else begin
-      queued_released_q <= queued_i && released_i;
+      // Sent back by the lookup, the entry is no longer released
+      if (adm_valid_i || !released_i) begin
+        started_q <= 1'b0;
+      end else if (release_start) begin
+        started_q <= 1'b1;
+      end
       if (adm_valid_i) begin
         broken_q <= 1'b0;
         service_open_q <= 1'b0;
@@ -184,8 +193,8 @@ module slh_tracker_entry_terms
     requester_i,
     op_i,
     urgent_i,
-    queued_i,
     released_i,
+    clear_i,
     own_claim_i,
     last_response_i,
     bi_claim_i,
