@@ -139,7 +139,20 @@ The components without any wait are the following.
 Hold paths
 ~~~~~~~~~~
 
-A released entry settles (every source of its outcome has answered) after
+An entry is released when the entry ahead hands the line over (its last
+response beat has left, its CompAck is in, its write-queue writes are taken
+and any unused SLC way is given back). An SLC write that the entry ahead
+still owes does not hold the line, but it keeps that entry's claim, and the
+entry behind reads and writes the line in the SLC or DRAM only after every
+claim ahead has ended. We call the first cycle in which an entry is released
+and every claim ahead has ended its start. The entry may already have read
+its port buffer, passed the lookup and issued its snoop round by then, and
+each of those ends no later than it would from the start, so every path
+below is an upper bound counted from the start. Each entry's start is no
+later than the end of the claim ahead, so the holds add up along a chain as
+before.
+
+A started entry settles (every source of its outcome has answered) after
 ``t`` cycles, answers, and then finishes the work it owes the line. The
 waits ``W...`` are those of the entry's class from the next section.
 
@@ -423,8 +436,9 @@ case, so the bound is not yet proven for the traffic that causes it.
      - Derivation and status
    * - Hand-over on a chain
      - ``H``, ``B``
-     - The next entry is released in the first cycle after a claim ends,
-       so a hand-over adds no cycle beyond the hold terms.
+     - The next entry is released in the first cycle after the hand-over
+       and starts in the first cycle after the claim ends, so a hand-over
+       adds no cycle beyond the hold terms.
    * - Port buffer read of write data
      - ``S`` (``Wbuf``)
      - One shared read port with the class arbiter. 5 cycles for an
