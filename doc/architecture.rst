@@ -143,9 +143,8 @@ so writes of a line still reach the SLC in chain order. For example, a
 cluster write-back hands the line over as soon as its Comp has left, and the
 ReadShared behind it runs its lookup and snoop round while the write-back's
 line is still waiting for the SLC data port, then reads the written line. An
-entry
-stays allocated a little longer, until its back-invalidation and any DRAM
-read it started have also finished.
+entry stays allocated a little longer, until its back-invalidation and any
+DRAM read it started have also finished.
 
 Write-queue writes still hold the line, because the DRAM read of the entry
 behind is issued with its lookup answer and must find the queued line.
@@ -162,6 +161,65 @@ and each requester's response and data channels use it too, where only the
 transaction's own class counts. A data line that has started keeps its
 channel for all four beats. `Latency bound <latency.rst>`_ counts every one
 of these waits.
+
+Line passing
+~~~~~~~~~~~~
+
+Once an entry has settled, it offers the newest value of its line to the
+entry right behind it on the chain, and that entry takes it before it is
+released. The line travels over the port buffer bus, which every entry can
+already capture, in the class of the offering entry. When an entry waits
+behind it, the offering entry hands the line over only after the pass. An
+entry that took a line reads neither the SLC nor DRAM for it. It still snoops the clusters the filter
+names, and any data its own round returns, dirty or clean, replaces the
+passed line on every beat. So along a chain only the first entry that needs
+the data reads it, and every later one gets it from the entry ahead. If the
+entry ahead has nothing to pass, the entry behind reads the SLC or DRAM
+after the claims ahead have ended, as above. What each class passes on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Class
+     - Passes on
+   * - ReadShared, ReadUnique, IO and non-snoopable reads, CleanUnique that
+       lost its copy
+     - The line it answered with (its own snoop data, else the passed line,
+       else the SLC or DRAM line)
+   * - WriteBackFull and WriteCleanFull once admitted, full-line IO writes
+     - The line it wrote
+   * - Partial IO write
+     - The merged line when it had a whole line under its strobes (snooped,
+       passed, or read from the SLC or DRAM). Nothing when it wrote only its
+       strobed bytes into an SLC hit, because the newest line is then only
+       in the SLC.
+   * - CleanUnique with its copy, CleanShared, clean to outer cache,
+       CleanInvalid
+     - The dirty line its snoop brought, which it also writes. The passed
+       line unchanged when its round brought no data. Nothing when the round
+       brought data that the class does not keep.
+   * - MakeUnique, MakeInvalid
+     - The passed line unchanged when the round brought no data, else
+       nothing, because the class drops the snooped line
+   * - Superseded write-back, Evict
+     - The passed line unchanged
+   * - Clean to physical storage, SLC clean and clean-and-invalidate line
+       operations
+     - The line it copied to the write queue (snoop data, the passed line
+       or the SLC line), else the passed line unchanged
+   * - Back-invalidation
+     - Nothing. Entries behind it on the victim line read the line after its
+       write, and an entry that took a line from the chain before the
+       back-invalidation was placed drops it.
+   * - A read whose DRAM data came back with an error
+     - The error. An entry behind that needs the data answers with
+       ``ErrData`` without reading again, and a full-line write ends it.
+
+A pass adds no line storage. The offering entry drives its own buffer, or
+its write line after a merge, onto the bus through one shared multiplexer,
+and the taking entry loads it into its own buffer, where the bus is one more
+input beside the SLC, DRAM and snoop data.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~

@@ -2376,9 +2376,15 @@ requests can meet on one address or resource.
      - Outcome
    * - Two requesters, same line
      - Serialized in admission order. The second starts when the first has
-       sent its last response beat and received its CompAck. Its SLC and DRAM
-       accesses of the line wait until every SLC write of the first has been
-       taken, so it reads what the first wrote and its own write lands after.
+       sent its last response beat and received its CompAck. It sees the
+       line as the first left it. When the first read, wrote or snooped the
+       whole line and kept it, or was passed one itself, it passes that line
+       to the second, which then issues no DRAM read for the line. Otherwise
+       the second reads the SLC or DRAM after every write of the first has
+       been taken. Its own writes of the line land after those of the first.
+       Snoop data of its own round, dirty or clean, wins over a passed line.
+       When the DRAM read of the first failed, the second answers
+       ``ErrData`` if it needs the data, without a DRAM read of its own.
    * - One cluster, same line
      - Not allowed. A cluster keeps one transaction per line in flight and
        waits for a write-back's response before a new request to the line.

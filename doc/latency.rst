@@ -160,19 +160,24 @@ waits ``W...`` are those of the entry's class from the next section.
    H  = max(S + 12,                           response, then CompAck
             max(t, Wlkp + 3 + Wv) + Wslc + 5, victim read, then SLC write
             t + Wq + 5,                       write into the write queue
-            t + Wlkp + 4)                     drop of an unused SLC way
-   Hm = max(S, the last three paths of H), with t and S without write data
+            t + Wlkp + 4,                     drop of an unused SLC way
+            t + Wbuf + 2)                     pass of the line
+   Hm = max(S, the last four paths of H), with t and S without write data
    B  = Wrnd + 32 + Wlkp + 3 + max(Wslc, Wq) + 5
 
 The victim read starts right after the lookup, next to the snoop round and
 the DRAM read, and the fill that overwrites the victim's way waits for it.
-A fill that gets no data gives its way back with a second lookup, which is
-the last path.
+A fill that gets no data gives its way back with a second lookup. An entry
+that has settled offers its line to the entry behind, which takes it on the
+port buffer bus in the offering entry's class, so the hand-over waits at
+most ``Wbuf`` and two cycles after settling. An entry that took a line
+reads neither the SLC nor DRAM, so its own ``t`` is no longer than the
+formula, which still counts a read in every hold.
 
 For example, an urgent cluster write-back in the example of the next
 section has ``t`` = 27 + 3 + max(22 + 32, 22 + 46, 17 + 4) + 10 + 1 = 109
-and ``S`` = 109 + 2 + 12 = 123. Its hold paths are 135, 131, 133 and 140,
-so ``H`` = 140 and the drop of an unused way sets it.
+and ``S`` = 109 + 2 + 12 = 123. Its hold paths are 135, 131, 133, 140 and
+121, so ``H`` = 140 and the drop of an unused way sets it.
 
 Arbitration after admission
 ---------------------------
@@ -383,6 +388,13 @@ case, so the bound is not yet proven for the traffic that causes it.
      - The next entry is released in the first cycle after the hand-over
        and starts in the first cycle after the claim ends, so a hand-over
        adds no cycle beyond the hold terms.
+   * - Pass of the line to the entry behind
+     - ``H``, ``Hm`` (``Wbuf``)
+     - The taker asks for the port buffer bus in the class of the offering
+       entry, and an offering entry and its taker make one request at a
+       time, as the offering entry's own buffer read did, so the urgent
+       contenders stay ``uT``. The offering entry hands over in the cycle
+       after the grant.
    * - Port buffer read of write data
      - ``S`` (``Wbuf``)
      - One shared read port with the class arbiter. 10 cycles for an
@@ -676,11 +688,13 @@ The requirement for a cluster in the first case is at most 384 cycles, and
 that stays the target. The sound bound is 846 cycles, so the target is
 missed by 462 cycles. The memory write queue no longer adds a room wait to
 the holds, and what remains is the contention of 12 urgent entries at every
-shared resource and a DRAM read inside every hold of the chain. The
-successor is now released when the entry ahead hands the line over, before
-that entry's SLC write is taken, but it still reads the line from the SLC
-or DRAM after that write, so the figures do not change until a successor
-takes the line from the entry ahead.
+shared resource and a DRAM read inside every hold of the chain. A
+successor is now released when the entry ahead hands the line over, and it
+takes the line from that entry instead of reading the SLC or DRAM. The hold
+paths above still count a read in every hold, because the terms have not
+yet been derived again for a chain with one DRAM read (``D``) and lookups
+run ahead (the two ``K``). Until they are, the figures stay as they are,
+and they are still upper bounds, so the term checks keep passing.
 
 The cuts below could close part of the gap. Each estimate is for the first
 case from the hold paths, alone and then on top of the rows above it. None
@@ -746,9 +760,10 @@ answered in the contract's last cycle, and a ReadUnique of L from each of
 clusters 1, 2 and 3. Every DRAM read takes exactly 40 cycles, every snoop is
 answered at the contract's edge and every CompAck comes after exactly 8
 cycles. The AXI ports keep L out of the SLC until the engine's write of L
-has left the write queue, so every read of L on the chain goes to DRAM, and
-the test checks that it did. ``make test`` measures 288 cycles
-(``MAX_LATENCY``) against a bound of 835 for a read.
+has left the write queue, so the first read of L on the chain goes to DRAM
+and every later entry takes the line from the entry ahead, and the test
+checks that L was read from DRAM exactly once. ``make test`` measures 252
+cycles (``MAX_LATENCY``) against a bound of 835 for a read.
 
 The case reaches every term, but none of them near its figure. The chain
 ahead is admitted during our own slot wait, so ``W`` and the chain overlap
@@ -978,11 +993,11 @@ counted from it.
      - Bound (cycles)
    * - ``test_latency_worst_case``
      - cluster 0, the directed worst case
-     - 288
+     - 252
      - 835
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
-     - 319
+     - 271
      - 1025
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
@@ -1030,6 +1045,6 @@ counted from it.
      - 274
      - 1055
 
-The largest measured latency is about a third of its bound (cluster 0's
-288 cycles against 835 in the directed case). The term checks pass in every
+Every measured latency is at most about a third of its bound (cluster 0's
+252 cycles against 835 in the directed case). The term checks pass in every
 test, so no single term went over its figure either.

@@ -129,13 +129,13 @@ def pin_log(env, name, txn):
 async def test_latency_worst_case(dut):
     """Cluster 0 reads line L just after its slot started. Ahead of it on L
     are an engine clean of L that takes dirty data to the write queue, a
-    back-invalidation of L and a ReadUnique of each other cluster, each
-    answered from DRAM at the 40-cycle limit, with every snoop answered in
-    the contract's last cycle and CompAck in the last cycle of its
-    contract. The other clusters' second entries are busy on lines of their
-    own. Once the engine's write of L is queued and answered, the AXI ports
-    keep the write queue busy with best-effort writes, so every read of L
-    on the chain goes to DRAM."""
+    back-invalidation of L and a ReadUnique of each other cluster, with every
+    snoop answered in the contract's last cycle and CompAck in the last
+    cycle of its contract. The other clusters' second entries are busy on
+    lines of their own. Once the engine's write of L is queued and answered,
+    the AXI ports keep the write queue busy with best-effort writes, so the
+    first read of L on the chain goes to DRAM at the 40-cycle limit, and
+    every later entry takes the line from the entry ahead."""
     env = await start(dut, regions=regions(), seed=58, watchdog=60_000)
     env.track_model = False
     checker = LatencyChecker(env)
@@ -177,7 +177,7 @@ async def test_latency_worst_case(dut):
                  for traffic in io]
 
     # DRAM answers the engine's write of L at once, so that L has left the
-    # empty write queue when the chain reads it and every read of L goes to
+    # empty write queue when the chain reads it and its first read goes to
     # DRAM
     respond = env.dram.apply_write
 
@@ -257,8 +257,8 @@ async def test_latency_worst_case(dut):
     if not reads or any(latency != 40 for _, latency in reads):
         env.fail(f"DRAM reads of the case were not all at the 40-cycle limit: {reads}")
     chain_reads = sum(1 for line, _ in reads if line == chain_line)
-    if chain_reads != len(chain):
-        env.fail(f"{chain_reads} DRAM reads of L for a chain of {len(chain)}")
+    if chain_reads != 1:
+        env.fail(f"{chain_reads} DRAM reads of L for a chain of {len(chain)}, expected only the first")
 
     # Report
     region = env.model.region_for(chain_line)[1]

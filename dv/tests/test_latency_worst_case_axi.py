@@ -56,9 +56,10 @@ async def handshake_delay(env, checker):
 async def test_latency_worst_case_axi(dut):
     """AXI port 0 reads line L one cycle after its slot 1 started, so it
     waits for slot 9. Ahead of it on L are a back-invalidation of L and a
-    ReadUnique of each of the four clusters, each answered from DRAM at the
-    40-cycle limit, with every snoop answered in the contract's last cycle
-    and CompAck in the last cycle of its contract. AXI ports 1 to 3 keep
+    ReadUnique of each of the four clusters, with every snoop answered in
+    the contract's last cycle and CompAck in the last cycle of its contract.
+    The first of them reads L from DRAM at the 40-cycle limit, and every
+    later entry takes the line from the entry ahead. AXI ports 1 to 3 keep
     their slots busy. There is no maintenance engine yet, so no maintenance
     line operation is ahead."""
     env = await start(dut, regions=regions(), seed=54, watchdog=60_000)
@@ -139,8 +140,8 @@ async def test_latency_worst_case_axi(dut):
     if not back:
         env.fail(f"the evicting read did not back-invalidate L ({chain_line:#x})")
     reads = env.dram.exact_latencies[reads_before:]
-    if len(reads) != len(chain) + 1 or any(latency != 40 for _, latency in reads):
-        env.fail(f"DRAM reads of L were not all at the 40-cycle limit: {reads}")
+    if len(reads) != 1 or any(latency != 40 for _, latency in reads):
+        env.fail(f"the chain did not read L from DRAM exactly once at the 40-cycle limit: {reads}")
 
     # Report
     eligible = access.address_cycle + AXI_ELIGIBLE["read"]

@@ -3,7 +3,8 @@
 // The chain module runs alone. Its entries are modelled here from their
 // contract with it: an entry takes its own claim and the line at admission,
 // passes the lookup only while released, hands the line over only after
-// passing, and drops its own claim only once it has handed the line over. A
+// passing, and drops its own claim only once it has handed the line over. It
+// may offer its line only while it holds the line after passing the lookup. A
 // lookup answer may add a back-invalidation claim and, on the first lookup, a
 // dirty SLC victim claim. A back-invalidation claim is dropped only once it is
 // released, and a victim claim at any time. Only the first UsedEntries entries
@@ -29,6 +30,7 @@ module slh_tracker_chain_formal
     input logic [           LineBits-1:0] answer_sv_line_i,
 
     input logic [UsedEntries-1:0] hold_drop_i,
+    input logic [UsedEntries-1:0] pass_avail_i,
     input logic [UsedEntries-1:0] own_drop_i,
     input logic [UsedEntries-1:0] bi_drop_i,
     input logic [UsedEntries-1:0] sv_drop_i,
@@ -72,11 +74,15 @@ module slh_tracker_chain_formal
   line_addr_t  [ NumEntries-1:0] sv_line;
   logic        [ NumEntries-1:0] released;
   logic        [ NumEntries-1:0] clear;
+  logic        [ NumEntries-1:0] pass_avail;
+  logic        [ NumEntries-1:0] pass_src_valid;
+  entry_t      [ NumEntries-1:0] pass_src;
   logic        [ NumEntries-1:0] bi_released;
 
   always_comb begin
     own_claim = '0;
     hold = '0;
+    pass_avail = '0;
     line = '0;
     passed = '0;
     bi_claim = '0;
@@ -86,6 +92,7 @@ module slh_tracker_chain_formal
     for (int e = 0; e < UsedEntries; e++) begin
       own_claim[e] = own_claim_q[e];
       hold[e] = hold_q[e];
+      pass_avail[e] = pass_avail_i[e];
       line[e] = line_addr_t'(line_q[e]);
       passed[e] = passed_q[e];
       bi_claim[e] = bi_claim_q[e];
@@ -109,6 +116,7 @@ module slh_tracker_chain_formal
       .answer_sv_line_i (line_addr_t'(answer_sv_line_i)),
       .own_claim_i      (own_claim),
       .hold_i           (hold),
+      .pass_avail_i     (pass_avail),
       .line_i           (line),
       .passed_i         (passed),
       .bi_claim_i       (bi_claim),
@@ -117,6 +125,10 @@ module slh_tracker_chain_formal
       .sv_line_i        (sv_line),
       .released_o       (released),
       .clear_o          (clear),
+      .pass_src_valid_o (pass_src_valid),
+      .pass_src_o       (pass_src),
+      .successor_o      (),
+      .pass_void_o      (),
       .bi_released_o    (bi_released),
       .waiting_o        ()
   );
@@ -221,6 +233,9 @@ module slh_tracker_chain_formal
         if (hold_drop_i[e]) begin
           assume (hold_q[e] && passed_q[e]);
         end
+        if (pass_avail_i[e]) begin
+          assume (hold_q[e] && passed_q[e]);
+        end
         if (own_drop_i[e]) begin
           assume (own_claim_q[e] && passed_q[e] && (!hold_q[e] || hold_drop_i[e]));
         end
@@ -243,10 +258,19 @@ module slh_tracker_chain_formal
             // Exclusive ownership: one released entry per line holds it
             assert (!(released[e] && released[f] && hold_q[e] && hold_q[f] &&
                       (line_q[e] == line_q[f])));
+            // Each offered line goes to one taker on its own line, and a
+            // taker is not yet released
+            assert (!(pass_src_valid[e] && pass_src_valid[f] && (pass_src[e] == pass_src[f])));
+            if (pass_src_valid[e] && (pass_src[e] == entry_t'(f))) begin
+              assert (line_q[e] == line_q[f]);
+            end
             // A back-invalidation never runs beside a holder of its line
             assert (!(bi_claim_q[e] && bi_released[e] && released[f] && passed_q[f] &&
                       (bi_line_q[e] == line_q[f])));
           end
+        end
+        if (pass_src_valid[e]) begin
+          assert (!released[e] && own_claim_q[e]);
         end
         // A released entry stays released once it has passed the lookup
         if (own_claim_q[e] && passed_q[e]) begin
@@ -268,6 +292,7 @@ module slh_tracker_chain_formal
       // back-invalidation holds back an entry on its line
       cover (chained_q && !ahead_q && released[second_i]);
       cover (ahead_q && released[second_i] && !clear[second_i]);
+      cover (ahead_q && pass_src_valid[second_i] && (pass_src[second_i] == entry_t'(first_i)));
       cover ((bi_claim_q & bi_released[UsedEntries-1:0]) != '0 && own_claim_q[first_i] &&
              !passed_q[first_i] && !released[first_i] && (bi_line_q[second_i] == line_q[first_i]));
     end

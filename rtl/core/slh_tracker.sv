@@ -118,6 +118,15 @@ module slh_tracker
   line_addr_t    [NumEntries-1:0] sv_line;
   entry_mask_t                    released;
   entry_mask_t                    clear;
+  entry_mask_t                    pass_src_valid;
+  entry_t        [NumEntries-1:0] pass_src;
+  entry_mask_t                    successor;
+  entry_mask_t                    pass_void;
+  entry_mask_t                    pass_taken;
+  entry_mask_t                    pass_avail;
+  entry_mask_t                    pass_poison;
+  line_t         [NumEntries-1:0] pass_line;
+  entry_mask_t                    buf_pass;
   entry_mask_t                    bi_released;
   entry_mask_t                    buf_req;
   requester_t    [NumEntries-1:0] requester;
@@ -173,7 +182,12 @@ module slh_tracker
   end
 
   // Port buffer reads, one per cycle. The port registers the line, so the
-  // shared bus carries the requester read in the previous cycle.
+  // shared bus carries the requester read in the previous cycle. The same bus
+  // carries a line passed along a chain, from the entry that offers it and in
+  // that entry's class, because the offering entry waits for it.
+  entry_mask_t buf_urgent;
+  logic        pass_q;
+  entry_t      pass_src_q;
   entry_mask_t buf_arb_grant;
   entry_t      buf_arb_index;
   logic        buf_arb_valid;
@@ -189,7 +203,7 @@ module slh_tracker
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (buf_req),
-      .urgent_i     (own_urgent),
+      .urgent_i     (buf_urgent),
       .advance_i    (1'b1),
       .grant_o      (buf_arb_grant),
       .grant_index_o(buf_arb_index),
@@ -199,9 +213,19 @@ module slh_tracker
   assign buf_grant = buf_arb_grant;
 
   always_comb begin
+    pass_taken = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      buf_urgent[e] = buf_pass[e] ? own_urgent[pass_src[e]] : own_urgent[e];
+    end
+    if (buf_arb_valid && buf_pass[buf_arb_index]) begin
+      pass_taken[pass_src[buf_arb_index]] = 1'b1;
+    end
+  end
+
+  always_comb begin
     buf_read_o  = '0;
     buf_index_o = '0;
-    if (buf_arb_valid) begin
+    if (buf_arb_valid && !buf_pass[buf_arb_index]) begin
       buf_read_o[requester[buf_arb_index]]  = 1'b1;
       buf_index_o[requester[buf_arb_index]] = buf_index[buf_arb_index];
     end
@@ -210,8 +234,12 @@ module slh_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_requester_q <= '0;
+      pass_q <= 1'b0;
+      pass_src_q <= '0;
     end else begin
       buf_requester_q <= requester[buf_arb_index];
+      pass_q <= buf_arb_valid && buf_pass[buf_arb_index];
+      pass_src_q <= pass_src[buf_arb_index];
     end
   end
 
@@ -226,6 +254,9 @@ module slh_tracker
         buf_strb = buf_strb_i[r];
         buf_superseded = buf_superseded_i[r];
       end
+    end
+    if (pass_q) begin
+      buf_data = pass_line[pass_src_q];
     end
   end
 
@@ -502,6 +533,15 @@ module slh_tracker
         .busy_o             (busy[e]),
         .own_claim_o        (own_claim[e]),
         .hold_o             (hold[e]),
+        .pass_src_valid_i   (pass_src_valid[e]),
+        .successor_i        (successor[e]),
+        .pass_void_i        (pass_void[e]),
+        .pass_taken_i       (pass_taken[e]),
+        .pass_poison_i      (pass_poison[pass_src_q]),
+        .pass_avail_o       (pass_avail[e]),
+        .pass_poison_o      (pass_poison[e]),
+        .pass_line_o        (pass_line[e]),
+        .buf_pass_o         (buf_pass[e]),
         .line_o             (line[e]),
         .passed_o           (passed[e]),
         .bi_claim_o         (bi_claim[e]),
@@ -585,6 +625,7 @@ module slh_tracker
       .answer_sv_line_i (lookup_rsp_i.slc_victim_line),
       .own_claim_i      (own_claim),
       .hold_i           (hold),
+      .pass_avail_i     (pass_avail),
       .line_i           (line),
       .passed_i         (passed),
       .bi_claim_i       (bi_claim),
@@ -593,6 +634,10 @@ module slh_tracker
       .sv_line_i        (sv_line),
       .released_o       (released),
       .clear_o          (clear),
+      .pass_src_valid_o (pass_src_valid),
+      .pass_src_o       (pass_src),
+      .successor_o      (successor),
+      .pass_void_o      (pass_void),
       .bi_released_o    (bi_released),
       .waiting_o        (waiting_o)
   );
@@ -825,19 +870,19 @@ module slh_tracker
     logic [7:0] entry_limit;
     logic [7:0] slc_limit;
     logic [7:0] round_limit;
-    logic [7:0] own_limit;
+    logic [7:0] buf_limit;
 
     assign entry_limit = urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
     assign slc_limit   = slc_urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
     assign round_limit = own_urgent[e] ? 8'(UrgentRoundWaitLimit) : 8'(RelaxedWaitLimit);
-    assign own_limit   = own_urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
+    assign buf_limit   = buf_urgent[e] ? 8'(UrgentWaitLimit) : 8'(RelaxedWaitLimit);
 
     `SLH_ASSERT(LookupGrantBounded, lookup_wait_q[e] <= entry_limit)
     `SLH_ASSERT(RoundGrantBounded, round_wait_q[e] <= round_limit)
     `SLH_ASSERT(BackInvalRoundGrantBounded, bi_round_wait_q[e] <= 8'(UrgentRoundWaitLimit))
     `SLH_ASSERT(SlcGrantBounded, slc_wait_q[e] <= slc_limit)
     `SLH_ASSERT(MemWriteGrantBounded, mem_wait_q[e] <= entry_limit)
-    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= own_limit)
+    `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= buf_limit)
     `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < 8'(ResponseWaitLimit))
     `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] <= 8'(DataWaitLimit))
     `SLH_ASSERT(TwoQueueLinesPerTransaction, !round_late_q[e] |-> queue_lines_q[e] <= 2'd2)

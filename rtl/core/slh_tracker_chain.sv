@@ -5,6 +5,9 @@
 // A new entry waits for every live claim on its line, so entries on one line
 // run in admission order. It is released when every entry ahead has handed
 // the line over, and its line is clear once their SLC writes are taken too.
+// An entry that has settled offers its line to the entry right behind it,
+// which takes it before it is released. An entry that a new back-invalidation
+// puts behind itself drops a line it took, because the line ahead is stale.
 // A back-invalidation waits for the entries on its line that have passed the
 // lookup, and the ones that have not wait for it.
 `include "slh_assert.svh"
@@ -31,6 +34,7 @@ module slh_tracker_chain
     // Claims held by the entries
     input logic       [NumEntries-1:0] own_claim_i,
     input logic       [NumEntries-1:0] hold_i,
+    input logic       [NumEntries-1:0] pass_avail_i,
     input line_addr_t [NumEntries-1:0] line_i,
     input logic       [NumEntries-1:0] passed_i,
     input logic       [NumEntries-1:0] bi_claim_i,
@@ -38,10 +42,14 @@ module slh_tracker_chain
     input logic       [NumEntries-1:0] sv_claim_i,
     input line_addr_t [NumEntries-1:0] sv_line_i,
 
-    output logic [NumEntries-1:0] released_o,
-    output logic [NumEntries-1:0] clear_o,
-    output logic [NumEntries-1:0] bi_released_o,
-    output logic [NumEntries-1:0] waiting_o
+    output logic   [NumEntries-1:0] released_o,
+    output logic   [NumEntries-1:0] clear_o,
+    output logic   [NumEntries-1:0] pass_src_valid_o,
+    output entry_t [NumEntries-1:0] pass_src_o,
+    output logic   [NumEntries-1:0] successor_o,
+    output logic   [NumEntries-1:0] pass_void_o,
+    output logic   [NumEntries-1:0] bi_released_o,
+    output logic   [NumEntries-1:0] waiting_o
 );
 
   // Row e lists the entries that e waits for, by the kind of claim
@@ -160,6 +168,35 @@ module slh_tracker_chain
     end
   end
 
+  // Line passing. The taker waits for nothing but the hand-over of the one
+  // holder that offers, so at most one entry takes each line.
+  entry_mask_t [NumEntries-1:0] offers;
+  logic        [NumEntries-1:0] taker;
+  entry_mask_t [NumEntries-1:0] takers_of;
+
+  always_comb begin
+    successor_o = '0;
+    takers_of   = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      offers[e] = wait_own_q[e] & hold_i & pass_avail_i;
+      taker[e] = own_claim_i[e] && hold_i[e] && (offers[e] != '0) &&
+          ((wait_own_q[e] & hold_i) == offers[e]) && ((wait_bi_q[e] & bi_claim_i) == '0) &&
+          ((wait_sv_q[e] & sv_claim_i) == '0);
+      pass_src_valid_o[e] = taker[e];
+      pass_src_o[e] = '0;
+      for (int x = 0; x < NumEntries; x++) begin
+        if (offers[e][x]) begin
+          pass_src_o[e] = entry_t'(x);
+        end
+        if (taker[e] && offers[e][x]) begin
+          successor_o[x]  = 1'b1;
+          takers_of[x][e] = 1'b1;
+        end
+      end
+      pass_void_o[e] = new_bi && bi_hit_own[e] && !passed_i[e] && (answer_entry_i != entry_t'(e));
+    end
+  end
+
   // Checks
   entry_mask_t [NumEntries-1:0] waits_for;
   logic                         self_wait;
@@ -190,6 +227,11 @@ module slh_tracker_chain
   end
 
   `SLH_ASSERT(NoSelfWait, !self_wait)
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_offer
+    `SLH_ASSERT(OneOfferAhead, $onehot0(offers[e]))
+    `SLH_ASSERT(TakerNotReleased, taker[e] |-> !released_o[e])
+    `SLH_ASSERT(OneTakerPerLine, $onehot0(takers_of[e]))
+  end
   `SLH_ASSERT(ChainsAcyclic, !mutual_wait)
   `SLH_ASSERT(OneHolderPerLine, !shared_release)
   `SLH_ASSERT(HoldWithinClaim, (hold_i & ~own_claim_i) == '0)

@@ -46,6 +46,17 @@ module slh_tracker_entry
     output logic       sv_claim_o,
     output line_addr_t sv_line_o,
 
+    // Line passed along the chain over the port buffer bus
+    input  logic  pass_src_valid_i,
+    input  logic  successor_i,
+    input  logic  pass_void_i,
+    input  logic  pass_taken_i,
+    input  logic  pass_poison_i,
+    output logic  pass_avail_o,
+    output logic  pass_poison_o,
+    output line_t pass_line_o,
+    output logic  buf_pass_o,
+
     // Pins for victim choice
     output logic     pin_valid_o,
     output slc_way_t pin_way_o,
@@ -214,6 +225,7 @@ module slh_tracker_entry
   logic                             rewrite_owner_valid;
   cluster_t                         rewrite_owner;
   logic                             decide_rewrite;
+  logic                             decide_write_whole;
   logic                             decide_data;
   cache_state_e                     decide_state;
   resp_err_e                        decide_err;
@@ -236,6 +248,7 @@ module slh_tracker_entry
   logic                             dram_beat_here;
   logic                             queue_line_here;
   logic          [BeatsPerLine-1:0] snoop_beat_now;
+  logic                             snoop_whole;
   logic          [BeatsPerLine-1:0] bi_beat_now;
 
   assign adm_error = !adm_i.region.hit || !adm_i.region.host_ok || (adm_i.req.op == OpIllegal);
@@ -247,6 +260,31 @@ module slh_tracker_entry
   assign done_bi = snp_done_valid_i && (snp_done_i.entry == ThisEntry) && snp_done_i.back_inval &&
       bi_round_busy;
 
+  // Line passing. An entry that has settled offers its line, and the entry
+  // right behind takes it over the port buffer bus before it is released.
+  // The taker then reads neither the SLC nor DRAM. Its own snoop data still
+  // wins on every beat, and a poisoned line counts as a failed DRAM read.
+  logic pass_req;
+  logic pass_grant;
+  logic pass_capture_q;
+  logic pass_have_q;
+  logic pass_poison_q;
+  logic pass_expected;
+  logic pass_settled;
+  logic line_out_q;
+  logic line_poison_q;
+  logic wrote_q;
+  logic passed_on_q;
+  logic restart;
+  logic line_err;
+
+  assign pass_req = hold_q && pass_src_valid_i && !pass_have_q && !pass_capture_q;
+  assign pass_grant = pass_req && buf_grant_i;
+  assign pass_expected = pass_have_q || pass_capture_q;
+  assign pass_settled = !pass_capture_q;
+  assign restart = pass_void_i || (rsp_retry && (lookup_kind_q == LookupAccess));
+  assign line_err = dram_err || pass_poison_q;
+
   // Settling: every source that can decide the outcome has answered
   logic settle;
   logic timed_out;
@@ -254,8 +292,8 @@ module slh_tracker_entry
 
   assign timed_out = snoop_late != '0;
   assign settle = (phase_q == PhaseRun) && own_claim_q && !resolved && round_settled &&
-      read_settled && dram_settled;
-  assign base_whole = base_full && !dram_err;
+      read_settled && dram_settled && pass_settled;
+  assign base_whole = base_full && !line_err;
 
   // Work still owed on the own line
   logic hold_work;
@@ -270,17 +308,21 @@ module slh_tracker_entry
   // issued with its lookup answer and must find them in the queue.
   assign hold_work = !resolved || (!responded && !persist_wait) || compack_need ||
       (write_need && !write_slc) || persist_need || drop_need || rewrite_need ||
-      !round_settled || !read_settled || (lookup_busy_q && (lookup_kind_q != LookupSlcDirty));
+      !round_settled || !read_settled || (lookup_busy_q && (lookup_kind_q != LookupSlcDirty)) ||
+      (pass_avail_o && successor_i);
   assign slc_write_owed = write_need && write_slc;
   assign hand_over = hold_q && (phase_q == PhaseRun) && !hold_work;
   assign finish_line = own_claim_q && (phase_q == PhaseRun) && !hold_work && !slc_write_owed;
   assign retire = (phase_q == PhaseRun) && !own_claim_q && !hold_work && !slc_write_owed &&
+      !pass_capture_q &&
       !bi_claim && !sv_claim && !dram_busy && !lookup_busy_q && !persist_wait;
 
   // What the entry wants from the shared ports
   logic access_ready;
 
-  assign buf_req_o = (phase_q == PhaseQueued) && released_i && buf_need_q && !buf_capture_q;
+  assign buf_req_o = pass_req ||
+      ((phase_q == PhaseQueued) && released_i && buf_need_q && !buf_capture_q);
+  assign buf_pass_o = pass_req;
   assign access_ready = (phase_q == PhaseQueued) && released_i && !buf_need_q && !buf_capture_q;
 
   assign want_bi_slc = (phase_q == PhaseRun) && bi_write_need_q && bi_write_slc_q;
@@ -366,7 +408,7 @@ module slh_tracker_entry
       .snoop_late_i         (snoop_late),
       .snoop_kept_i         (snoop_kept),
       .base_whole_i         (base_whole),
-      .dram_err_i           (dram_err),
+      .dram_err_i           (line_err),
       .write_taken_i        (own_write_taken),
       .persist_taken_i      (persist_taken),
       .persist_done_i       (persist_done_i),
@@ -388,6 +430,7 @@ module slh_tracker_entry
       .rewrite_owner_valid_o(rewrite_owner_valid),
       .rewrite_owner_o      (rewrite_owner),
       .rewrite_o            (decide_rewrite),
+      .write_whole_o        (decide_write_whole),
       .with_data_o          (decide_data),
       .state_o              (decide_state),
       .err_o                (decide_err)
@@ -399,7 +442,7 @@ module slh_tracker_entry
   assign response_ready = (phase_q == PhaseRun) && resolved && !persist_need && !persist_wait;
 
   // DRAM read, straight from the lookup answer
-  assign mem_rd_valid_o = rsp_access && lookup_rsp_i.dram_read;
+  assign mem_rd_valid_o = rsp_access && lookup_rsp_i.dram_read && !pass_expected;
   assign mem_rd_o = '{entry: ThisEntry, line: line_q, time_critical: region_q.time_critical};
 
   // Response and CompAck
@@ -484,8 +527,8 @@ module slh_tracker_entry
       end
 
       // Port buffer, read after release so a crossing snoop can still find it
-      buf_capture_q <= buf_req_o && buf_grant_i;
-      if (buf_req_o && buf_grant_i) begin
+      buf_capture_q <= buf_req_o && buf_grant_i && !pass_req;
+      if (buf_req_o && buf_grant_i && !pass_req) begin
         buf_need_q <= 1'b0;
       end
       if (buf_capture_q) begin
@@ -534,6 +577,9 @@ module slh_tracker_entry
       .rst_ni          (rst_ni),
       .adm_valid_i     (adm_valid_i),
       .capture_i       (buf_capture_q),
+      .pass_i          (pass_capture_q),
+      .pass_poison_i   (pass_poison_i),
+      .restart_i       (restart),
       .write_back_i    (is_write_back(op_q)),
       .buf_data_i      (buf_data_i),
       .buf_strb_i      (buf_strb_i),
@@ -554,13 +600,65 @@ module slh_tracker_entry
       .write_data_o    (write_data),
       .base_full_o     (base_full),
       .snoop_beat_o    (snoop_beat_now),
+      .snoop_whole_o   (snoop_whole),
       .bi_beat_o       (bi_beat_now)
   );
+
+  // What the entry passes on. A whole line it wrote, a line it read, snooped
+  // and used, or one it took over and left alone is the newest, and so is the
+  // error of a failed read. Snoop data that the class drops replaced the own
+  // buffer, and a partial write without a whole base leaves the newest line
+  // in the SLC only, so the entry then has nothing to pass.
+  logic line_now;
+
+  assign line_now = decide_write_whole || decide_data || (!snoop_line && base_whole);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_capture_q <= 1'b0;
+      pass_have_q <= 1'b0;
+      pass_poison_q <= 1'b0;
+      line_out_q <= 1'b0;
+      line_poison_q <= 1'b0;
+      wrote_q <= 1'b0;
+      passed_on_q <= 1'b0;
+    end else begin
+      pass_capture_q <= pass_grant && !restart;
+      if (adm_valid_i) begin
+        pass_have_q <= 1'b0;
+        pass_poison_q <= 1'b0;
+        line_out_q <= 1'b0;
+        line_poison_q <= 1'b0;
+        wrote_q <= 1'b0;
+        passed_on_q <= 1'b0;
+      end
+      if (pass_capture_q) begin
+        pass_have_q   <= 1'b1;
+        pass_poison_q <= pass_poison_i;
+      end
+      if (restart) begin
+        pass_have_q   <= 1'b0;
+        pass_poison_q <= 1'b0;
+      end
+      if (settle) begin
+        line_out_q <= line_now;
+        line_poison_q <= !line_now && line_err && !snoop_line;
+        wrote_q <= decide_write_whole;
+      end
+      if (pass_taken_i) begin
+        passed_on_q <= 1'b1;
+      end
+    end
+  end
+
+  assign pass_avail_o  = hold_q && resolved && (line_out_q || line_poison_q) && !passed_on_q;
+  assign pass_poison_o = line_poison_q;
+  assign pass_line_o   = wrote_q ? write_data : data;
 
   // Own snoop round, SLC reads and DRAM read
   logic read_slc;
 
-  assign read_slc = lookup_rsp_i.slc_hit && reads_slc(
+  assign read_slc = lookup_rsp_i.slc_hit && !pass_expected && reads_slc(
       op_q, lookup_rsp_i.requester_lost, lookup_rsp_i.slc_dirty
   );
 
@@ -577,7 +675,7 @@ module slh_tracker_entry
       .victim_open_i      (lookup_rsp_i.slc_victim_valid && lookup_rsp_i.slc_victim_dirty),
       .victim_line_i      (lookup_rsp_i.slc_victim_line),
       .slc_read_open_i    (read_slc),
-      .dram_open_i        (lookup_rsp_i.dram_read),
+      .dram_open_i        (lookup_rsp_i.dram_read && !pass_expected),
       .round_req_o        (round_req_o),
       .round_o            (round_o),
       .round_grant_i      (round_grant_i),
@@ -767,6 +865,14 @@ module slh_tracker_entry
   `SLH_ASSERT(VictimReadBeforeFill, want_own_slc |-> !sv_claim)
   `SLH_ASSERT(RetireOnlyIdle, retire |-> !round_busy && !bi_round_busy && !dram_busy)
   `SLH_ASSERT(HoldWithinClaim, hold_q |-> own_claim_q)
+  `SLH_ASSERT(PassTakenWhenOffered, pass_taken_i |-> pass_avail_o)
+  `SLH_ASSERT(NoReadWithPass, (want_slc_read || mem_rd_valid_o) |-> !pass_have_q && !pass_capture_q)
+  // A passed line is used only when the own round brought no data
+  `SLH_ASSERT(RoundDataReplacesPass, settle && pass_have_q && snoop_line |-> snoop_whole)
+  `SLH_ASSERT(PassOnlyBeforeRelease, pass_req |-> !released_i)
+  `SLH_COVER(LinePassed, pass_grant)
+  `SLH_COVER(PassedLineReplacedByRound, settle && pass_have_q && snoop_line)
+  `SLH_COVER(PoisonPassed, pass_capture_q && pass_poison_i)
   `SLH_ASSERT(ClaimOnlyForSlcWrite, own_claim_q && !hold_q |-> slc_write_owed || finish_line)
 
   // No work on the own line before the hand-over of the entries ahead, and no

@@ -1,8 +1,8 @@
 // Line buffers of one tracker entry
 //
-// The own buffer collects the line from snoop data, the SLC and memory (DRAM
-// beats or a whole line from the write queue), where a snoop beat wins over
-// the others on every beat. The other buffer holds
+// The own buffer collects the line from snoop data, the SLC, memory (DRAM
+// beats or a whole line from the write queue) or the entry ahead on the chain,
+// where a snoop beat wins over the others on every beat. The other buffer holds
 // either the port's write line or the back-invalidation data, never both.
 `include "slh_assert.svh"
 
@@ -19,6 +19,9 @@ module slh_tracker_entry_data
 
     // Port write line, the cycle after the buffer read
     input logic       capture_i,
+    input logic       pass_i,
+    input logic       pass_poison_i,
+    input logic       restart_i,
     input logic       write_back_i,
     input line_t      buf_data_i,
     input line_strb_t buf_strb_i,
@@ -45,6 +48,7 @@ module slh_tracker_entry_data
     output line_t                         write_data_o,
     output logic                          base_full_o,
     output logic       [BeatsPerLine-1:0] snoop_beat_o,
+    output logic                          snoop_whole_o,
     output logic       [BeatsPerLine-1:0] bi_beat_o
 );
 
@@ -93,6 +97,8 @@ module slh_tracker_entry_data
           (snoop_line_now & beat_mask(snoop_beat_now));
     end else if (slc_valid_i) begin
       data_q <= (data_q & beat_mask(snoop_beats_q)) | (slc_data_i & ~beat_mask(snoop_beats_q));
+    end else if (pass_i) begin
+      data_q <= (data_q & beat_mask(snoop_beats_q)) | (buf_data_i & ~beat_mask(snoop_beats_q));
     end else if (queue_valid_i) begin
       data_q <= (data_q & beat_mask(snoop_beats_q)) | (queue_data_i & ~beat_mask(snoop_beats_q));
     end else if (dram_valid_i && !snoop_beats_q[dram_beat_i]) begin
@@ -110,6 +116,13 @@ module slh_tracker_entry_data
       if (adm_valid_i) begin
         wmask_q <= '0;
         snoop_beats_q <= '0;
+        base_beats_q <= '0;
+      end
+      if (pass_i && !pass_poison_i) begin
+        base_beats_q <= '1;
+      end
+      // Sent back behind a back-invalidation, the entry drops a passed line
+      if (restart_i) begin
         base_beats_q <= '0;
       end
       if (capture_i) begin
@@ -139,8 +152,12 @@ module slh_tracker_entry_data
   assign wmask_o = wmask_q;
   assign base_full_o = base_beats_q == '1;
   assign snoop_beat_o = snoop_beat_now;
+  assign snoop_whole_o = snoop_beats_q == '1;
   assign bi_beat_o = bi_beat_now;
 
   `SLH_ASSERT(OneSnoopBeatPerCycle, $onehot0(snoop_beat_now) && $onehot0(bi_beat_now))
+  `SLH_ASSERT(PassNotWithOtherSource,
+              pass_i |-> !capture_i && !slc_valid_i && !queue_valid_i && !dram_valid_i)
+  `SLH_ASSERT(RestartBeforeSnoop, restart_i |-> snoop_beats_q == '0)
 
 endmodule

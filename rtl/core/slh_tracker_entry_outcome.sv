@@ -56,6 +56,7 @@ module slh_tracker_entry_outcome
 
     // Decision of this cycle
     output logic         rewrite_o,
+    output logic         write_whole_o,
     output logic         with_data_o,
     output cache_state_e state_o,
     output resp_err_e    err_o
@@ -190,6 +191,7 @@ module slh_tracker_entry_outcome
   assign rewrite_owner_valid_o = rewrite_owner_valid_q;
   assign rewrite_owner_o = rewrite_owner_q;
   assign rewrite_o = decide_rewrite;
+  assign write_whole_o = decide_write && (decide_strb == '1);
 
   `SLH_ASSERT(FillWrittenOrDropped, settle_i && result_i.slc_fill |-> decide_write || decide_drop)
   `SLH_ASSERT(PersistDoneExpected, persist_done_i |-> persist_wait_q)

@@ -62,6 +62,9 @@ package slh_tracker_pkg;
   localparam int unsigned ResponseCycles = 2;
   localparam int unsigned CompAckPathCycles = 4;
   localparam int unsigned BufferReadCycles = 1;
+  // An offered line is taken on the port buffer bus, and the entry hands the
+  // line over in the cycle after the grant
+  localparam int unsigned PassCycles = 2;
   localparam int unsigned SnoopWriteCycles = 5;
 
   // Costs of one grant ahead. A lookup takes two cycles because the set
@@ -203,15 +206,18 @@ package slh_tracker_pkg;
     service_write = settled_write + ResponseCycles + channel;
 
     // Hold paths after settling: victim read then SLC write, a write-queue
-    // write, and the drop of an unused way
+    // write, the drop of an unused way, and the pass of the line to the entry
+    // behind, which the buffer bus grants in the class of the offering entry
     victim_path = lookup_wait + LookupCycles + urgent_grants(NumEntries - 1) + VictimAcceptCycles;
     hold = service_write + 32'(compack_timeout) + CompAckPathCycles;
     hold = longer(hold, longer(settled_write, victim_path) + 32'(grants.slc) + SnoopWriteCycles);
     hold = longer(hold, settled_write + write_wait + SnoopWriteCycles);
     hold = longer(hold, settled_write + lookup_wait + LookupCycles + 1);
+    hold = longer(hold, settled_write + buffer_wait + PassCycles);
     maint_hold = longer(service, longer(settled, victim_path) + 32'(grants.slc) + SnoopWriteCycles);
     maint_hold = longer(maint_hold, settled + write_wait + SnoopWriteCycles);
     maint_hold = longer(maint_hold, settled + lookup_wait + LookupCycles + 1);
+    maint_hold = longer(maint_hold, settled + buffer_wait + PassCycles);
 
     terms.service = term_t'(service);
     terms.service_write = term_t'(service_write);
