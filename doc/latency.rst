@@ -164,14 +164,19 @@ waits ``W...`` are those of the entry's class from the next section.
    H  = max(S + 5,                            response, then CompAck
             max(t, Wlkp + 3 + Wv) + Wslc + 5, victim read, then SLC write
             t + Wq + 5,                       write into the write queue
-            t + Wlkp + 4)                     drop of an unused SLC way
-   Hm = max(S, the last three paths of H), with t and S without write data
+            t + Wlkp + 4,                     drop of an unused SLC way
+            t + Wbuf + 2)                     pass of the line
+   Hm = max(S, the last four paths of H), with t and S without write data
    B  = Wrnd + 32 + Wlkp + 3 + max(Wslc + 1, Wq) + 5
 
 The victim read starts right after the lookup, next to the snoop round and
 the DRAM read, and the fill that overwrites the victim's way waits for it.
-A fill that gets no data gives its way back with a second lookup, which is
-the last path.
+A fill that gets no data gives its way back with a second lookup. An entry
+that has settled offers its line to the entry behind, which takes it on the
+port buffer bus in the offering entry's class, so the hand-over waits at
+most ``Wbuf`` and two cycles after settling. An entry that took a line
+reads neither the SLC nor DRAM, so its own ``t`` is no longer than the
+formula, which still counts a read in every hold.
 
 The SLC write of a back-invalidation can wait one grant more than ``Wslc``,
 for the SLC read of its own entry, which the entry offers first.
@@ -439,6 +444,13 @@ case, so the bound is not yet proven for the traffic that causes it.
      - The next entry is released in the first cycle after the hand-over
        and starts in the first cycle after the claim ends, so a hand-over
        adds no cycle beyond the hold terms.
+   * - Pass of the line to the entry behind
+     - ``H``, ``Hm`` (``Wbuf``)
+     - The taker asks for the port buffer bus in the class of the offering
+       entry, and an offering entry and its taker make one request at a
+       time, as the offering entry's own buffer read did, so the urgent
+       contenders stay ``uT``. The offering entry hands over in the cycle
+       after the grant.
    * - Port buffer read of write data
      - ``S`` (``Wbuf``)
      - One shared read port with the class arbiter. 5 cycles for an
@@ -1074,11 +1086,11 @@ counted from it.
      - Bound (cycles)
    * - ``test_latency_worst_case``
      - cluster 0, the directed worst case
-     - 288
+     - 252
      - 835
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
-     - 319
+     - 271
      - 1025
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
@@ -1126,6 +1138,6 @@ counted from it.
      - 274
      - 1055
 
-The largest measured latency is about a third of its bound (cluster 0's
-288 cycles against 835 in the directed case). The term checks pass in every
+Every measured latency is at most about a third of its bound (cluster 0's
+252 cycles against 835 in the directed case). The term checks pass in every
 test, so no single term went over its figure either.

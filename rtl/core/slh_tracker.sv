@@ -121,6 +121,15 @@ module slh_tracker
   line_addr_t    [NumEntries-1:0] sv_line;
   entry_mask_t                    released;
   entry_mask_t                    clear;
+  entry_mask_t                    pass_src_valid;
+  entry_t        [NumEntries-1:0] pass_src;
+  entry_mask_t                    successor;
+  entry_mask_t                    pass_void;
+  entry_mask_t                    pass_taken;
+  entry_mask_t                    pass_avail;
+  entry_mask_t                    pass_poison;
+  line_t         [NumEntries-1:0] pass_line;
+  entry_mask_t                    buf_pass;
   entry_mask_t                    bi_released;
   entry_mask_t                    buf_req;
   requester_t    [NumEntries-1:0] requester;
@@ -223,7 +232,13 @@ module slh_tracker
   assign bi_inherit = bi_inherited & ~bi_had_heir_q;
 
   // Port buffer reads, one per cycle. The port registers the line, so the
-  // shared bus carries the requester read in the previous cycle.
+  // shared bus carries the requester read in the previous cycle. The same bus
+  // carries a line passed along a chain, from the entry that offers it and in
+  // that entry's class, because the offering entry waits for it.
+  entry_mask_t                  buf_urgent;
+  entry_mask_t [NumEntries-1:0] buf_age;
+  logic                         pass_q;
+  entry_t      pass_src_q;
   entry_mask_t buf_arb_grant;
   entry_t      buf_arb_index;
   logic        buf_arb_valid;
@@ -240,8 +255,8 @@ module slh_tracker
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (buf_req),
-      .urgent_i     (own_urgent),
-      .age_i        (own_age),
+      .urgent_i     (buf_urgent),
+      .age_i        (buf_age),
       .older_i      (older),
       .advance_i    (1'b1),
       .grant_o      (buf_arb_grant),
@@ -252,9 +267,20 @@ module slh_tracker
   assign buf_grant = buf_arb_grant;
 
   always_comb begin
+    pass_taken = '0;
+    for (int e = 0; e < NumEntries; e++) begin
+      buf_urgent[e] = buf_pass[e] ? own_urgent[pass_src[e]] : own_urgent[e];
+      buf_age[e] = buf_pass[e] ? own_age[pass_src[e]] : own_age[e];
+    end
+    if (buf_arb_valid && buf_pass[buf_arb_index]) begin
+      pass_taken[pass_src[buf_arb_index]] = 1'b1;
+    end
+  end
+
+  always_comb begin
     buf_read_o  = '0;
     buf_index_o = '0;
-    if (buf_arb_valid) begin
+    if (buf_arb_valid && !buf_pass[buf_arb_index]) begin
       buf_read_o[requester[buf_arb_index]]  = 1'b1;
       buf_index_o[requester[buf_arb_index]] = buf_index[buf_arb_index];
     end
@@ -263,8 +289,12 @@ module slh_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buf_requester_q <= '0;
+      pass_q <= 1'b0;
+      pass_src_q <= '0;
     end else begin
       buf_requester_q <= requester[buf_arb_index];
+      pass_q <= buf_arb_valid && buf_pass[buf_arb_index];
+      pass_src_q <= pass_src[buf_arb_index];
     end
   end
 
@@ -279,6 +309,9 @@ module slh_tracker
         buf_strb = buf_strb_i[r];
         buf_superseded = buf_superseded_i[r];
       end
+    end
+    if (pass_q) begin
+      buf_data = pass_line[pass_src_q];
     end
   end
 
@@ -631,6 +664,15 @@ module slh_tracker
         .busy_o             (busy[e]),
         .own_claim_o        (own_claim[e]),
         .hold_o             (hold[e]),
+        .pass_src_valid_i   (pass_src_valid[e]),
+        .successor_i        (successor[e]),
+        .pass_void_i        (pass_void[e]),
+        .pass_taken_i       (pass_taken[e]),
+        .pass_poison_i      (pass_poison[pass_src_q]),
+        .pass_avail_o       (pass_avail[e]),
+        .pass_poison_o      (pass_poison[e]),
+        .pass_line_o        (pass_line[e]),
+        .buf_pass_o         (buf_pass[e]),
         .line_o             (line[e]),
         .passed_o           (passed[e]),
         .bi_claim_o         (bi_claim[e]),
@@ -714,6 +756,7 @@ module slh_tracker
       .answer_sv_line_i (lookup_rsp_i.slc_victim_line),
       .own_claim_i      (own_claim),
       .hold_i           (hold),
+      .pass_avail_i     (pass_avail),
       .line_i           (line),
       .passed_i         (passed),
       .bi_claim_i       (bi_claim),
@@ -722,6 +765,10 @@ module slh_tracker
       .sv_line_i        (sv_line),
       .released_o       (released),
       .clear_o          (clear),
+      .pass_src_valid_o (pass_src_valid),
+      .pass_src_o       (pass_src),
+      .successor_o      (successor),
+      .pass_void_o      (pass_void),
       .bi_released_o    (bi_released),
       .waiting_o        (waiting_o),
       .bi_waiters_o     (bi_waiters)
@@ -999,7 +1046,7 @@ module slh_tracker
     assign bi_round_limit = wait_t'(bi_urgent[e] ? UrgentRoundLimit : RelaxedRoundLimit);
     assign slc_limit = wait_t'(slc_urgent[e] ? UrgentSlcLimit : RelaxedSlcLimit);
     assign mem_limit = wait_t'(mem_urgent[e] ? UrgentWriteLimit : RelaxedWriteLimit);
-    assign buf_limit = wait_t'(own_urgent[e] ? UrgentBufferLimit : RelaxedBufferLimit);
+    assign buf_limit = wait_t'(buf_urgent[e] ? UrgentBufferLimit : RelaxedBufferLimit);
 
     `SLH_ASSERT(LookupGrantBounded, lookup_wait_q[e] <= lookup_limit)
     `SLH_ASSERT(RoundGrantBounded, round_wait_q[e] <= round_limit)
