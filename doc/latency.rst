@@ -1028,59 +1028,59 @@ counted from it.
      - Maximum (cycles)
      - Bound (cycles)
    * - ``test_latency_worst_case``
-     - cluster 0, the directed worst case
+     - cluster 0, the directed worst case, at ``TC_ENTRIES`` 2
      - 288
-     - 835
+     - 1667
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
      - 319
-     - 1025
+     - 1369
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
      - 94, 156, 236
-     - 846, 9284 to 9348, 1055
+     - 1022, 34567 to 34631, 1261
    * - ``test_latency_io`` and its two seeds
      - clusters, AXI ports, engine
-     - 108, 133, 132
-     - 1914, 1910 to 1974, 2131
+     - 114, 138, 132
+     - 3094, 3094 to 3158, 3373
    * - ``test_mixed_random`` and its two seeds
      - clusters, AXI ports, engine
-     - 138, 166, 256
-     - 1914, 9336 to 9400, 2131
+     - 132, 178, 268
+     - 3094, 34603 to 34667, 3373
    * - ``test_latency_urgent_io`` and its two seeds
      - clusters, AXI ports, engine
      - 108, 158, 276
-     - 1662, 1658 to 1722, 1879
+     - 2842, 2842 to 2906, 3121
    * - ``test_latency_best_effort`` and its two seeds
      - clusters, best-effort AXI ports, engine
-     - 163, 162, 288
-     - 846, 4133 to 4197, 1055
+     - 140, 162, 286
+     - 1022, 16176 to 16240, 1261
    * - ``test_latency_stress`` and its three seeds
      - clusters, AXI ports
-     - 155, 163
-     - 846, 4025 to 4089
+     - 155, 159
+     - 1022, 13537 to 13601
    * - ``test_latency_writeback_storm`` and its two seeds
      - clusters, AXI ports
-     - 120, 126
-     - 675, 4025 to 4089
+     - 104, 126
+     - 750, 13537 to 13601
    * - ``test_mem_random`` and its two seeds
      - clusters, AXI ports
-     - 152, 167
-     - 1914, 4061 to 4125
+     - 138, 167
+     - 3094, 13573 to 13637
    * - ``test_dr11_table_swap``
      - clusters across the swap
      - 100
-     - 902 for cluster 0, 846 for the others
+     - 1078 for cluster 0, 1022 for the others
    * - ``test_pool_random`` and its three seeds
      - pool AXI ports 0 to 6, port 7
      - 113, 161
-     - 8581, 8645
+     - 16681, 16745
    * - ``test_maint_latency``
      - maintenance engine, one-line commands other than clean to physical
        storage, from the start write to the done interrupt
      - 274
-     - 1055
+     - 1261
 
-The largest measured latency is about a third of its bound (cluster 0's
-288 cycles against 835 in the directed case). The term checks pass in every
-test, so no single term went over its figure either.
+Every measured maximum is at most about a quarter of its bound (AXI port
+0's 319 cycles against 1369 in its directed case). The term checks pass in
+every test, so no single term went over its figure either.
