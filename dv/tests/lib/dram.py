@@ -183,7 +183,6 @@ class DramModel:
             if write.resp == AxiResp.OKAY:
                 self.memory[write.line] = write.data
             self.writes_by_line[write.line] = self.writes_by_line.get(write.line, 0) + 1
-            self.write_log.append((last, write.line, write.data))
             self.response_log.append((last, write.line))
             latency = last - write.valid_since
             self.max_write_latency = max(self.max_write_latency, latency)
@@ -260,6 +259,7 @@ class DramModel:
         if write.line in self.write_errors:
             write.resp = AxiResp.SLVERR
         write.data = bytes(old)
+        self.write_log.append((cycle, write.line, write.data))
         latest = write.valid_since + self.write_limit - 1 - len(self.responses)
         write.due = self.rng.randint(cycle + 1, max(cycle + 1, latest))
         if self.slowest or self.late_writes:
