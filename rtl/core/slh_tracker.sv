@@ -1128,9 +1128,9 @@ module slh_tracker
           mem_age[y], mem_age[mem_arb_index], older
       );
       buf_passed |= buf_arb_valid && buf_req[y] &&
-          (own_urgent[y] == own_urgent[buf_arb_index]) &&
+          (buf_urgent[y] == buf_urgent[buf_arb_index]) &&
           age_before(
-          own_age[y], own_age[buf_arb_index], older
+          buf_age[y], buf_age[buf_arb_index], older
       );
     end
   end
