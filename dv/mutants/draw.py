@@ -23,6 +23,7 @@ TESTS = {
     "rtl/common/slh_fifo.sv": "test_backpressure",
     "rtl/common/slh_rr_arb.sv": "test_latency_random",
     "rtl/common/slh_class_arb.sv": "class_arb_unit",
+    "rtl/common/slh_age_matrix.sv": "class_arb_unit",
     "rtl/common/slh_ram_sp.sv": "memory_random",
     "rtl/port/slh_cluster_wb.sv": "test_latency_random",
     "rtl/port/slh_cluster_port.sv": "test_cluster_requests",
