@@ -27,10 +27,13 @@ its own class (``slh_tracker_entry_terms``), and admission to release is
 asserted in the tracker chains. The figures follow the snoop and CompAck
 contracts programmed in ``SNOOP_TIMEOUT`` and ``COMPACK_TIMEOUT`` and the
 contender counts of the region table. A term is not checked for a
-transaction that saw its contract broken (a late snoop or a DRAM error). A
+transaction that saw its contract broken by a late snoop, a DRAM error or a
+DRAM read slower than the controller's read rule (interface specification,
+DRAM master). The memory port marks such a read in the first cycle past the
+rule in which its last beat is still missing. A
 transaction whose CompAck never came is checked like any other, because its
-timer ends the hold where an in-time CompAck would. The tests also compare whole latencies with the bounds, and
-the results are in the last section.
+timer ends the hold where an in-time CompAck would. The tests also compare
+whole latencies with the bounds, and the results are in the last section.
 
 Terms
 -----

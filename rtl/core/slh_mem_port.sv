@@ -66,7 +66,10 @@ module slh_mem_port
     output axi_resp_e  write_error_resp_o,
     output logic       read_error_o,
     output line_addr_t read_error_line_o,
-    output axi_resp_e  read_error_resp_o
+    output axi_resp_e  read_error_resp_o,
+
+    // Reads past the DRAM read limit
+    output logic [NumEntries-1:0] read_late_o
 );
 
   localparam int unsigned WriteIndexWidth = $clog2(WriteDepth);
@@ -674,7 +677,8 @@ module slh_mem_port
       .dram_r_i           (dram_r_i),
       .read_error_o       (read_error_o),
       .read_error_line_o  (read_error_line_o),
-      .read_error_resp_o  (read_error_resp_o)
+      .read_error_resp_o  (read_error_resp_o),
+      .read_late_o        (read_late_o)
   );
 
   // Victims never complete a clean, so only their line and data are used.

@@ -66,7 +66,10 @@ module slh_mem_reads
 
     output logic       read_error_o,
     output line_addr_t read_error_line_o,
-    output axi_resp_e  read_error_resp_o
+    output axi_resp_e  read_error_resp_o,
+
+    // Reads past the DRAM read limit, for the latency term checks
+    output logic [NumEntries-1:0] read_late_o
 );
 
   localparam int unsigned WriteIndexWidth = $clog2(WriteDepth);
@@ -436,6 +439,38 @@ module slh_mem_reads
       read_error_resp_o <= r_error_resp;
     end
   end
+
+  // Reads past the DRAM limit
+  // Only the term checks read this, so only simulation builds count.
+`ifdef SLH_ASSERTS_ON
+  localparam int unsigned LateCount = DramReadLimit + 1;
+
+  typedef logic [$clog2(LateCount+1)-1:0] late_count_t;
+
+  late_count_t [NumEntries-1:0] late_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_count_q <= '0;
+    end else begin
+      for (int e = 0; e < NumEntries; e++) begin
+        if (!ar_offered[e] && (state_q[e] != ReadDram)) begin
+          late_count_q[e] <= '0;
+        end else if (late_count_q[e] != late_count_t'(LateCount)) begin
+          late_count_q[e] <= late_count_q[e] + late_count_t'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      read_late_o[e] = (state_q[e] == ReadDram) && (late_count_q[e] == late_count_t'(LateCount));
+    end
+  end
+`else
+  assign read_late_o = '0;
+`endif
 
   // Checks
   `SLH_ASSERT(ReadSlotFree, rd_valid_i |-> state_q[rd_i.entry] == ReadIdle)

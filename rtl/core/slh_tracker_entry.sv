@@ -105,6 +105,7 @@ module slh_tracker_entry
     output mem_read_t       mem_rd_o,
     input  logic            mem_rd_data_valid_i,
     input  mem_read_data_t  mem_rd_data_i,
+    input  logic            mem_rd_late_i,
     input  logic            mem_queue_valid_i,
     input  mem_queue_line_t mem_queue_line_i,
     output logic            mem_wr_req_o,
@@ -798,6 +799,7 @@ module slh_tracker_entry
       .bi_late_i        (snp_done_i.timed_out != '0),
       .snoop_late_i     (timed_out),
       .dram_error_i     (dram_err),
+      .dram_late_i      (mem_rd_late_i),
       .compack_miss_i   (compack_miss_o)
   );
 

@@ -5,10 +5,10 @@
 // term counts from the first cycle in which the entry is released and the SLC
 // writes of the entries ahead are taken, and again after the lookup sends the
 // entry back behind a back-invalidation, which is a term of its own.
-// Terms that rest on a contract (snoop, DRAM read without error) are not
-// checked for a transaction that saw that contract broken. A missing CompAck
-// is no exception, because its timer ends the hold in the cycle an in-time
-// CompAck would. Only simulation builds count.
+// Terms that rest on a contract (snoop, DRAM read in time and without error)
+// are not checked for a transaction that saw that contract broken. A missing
+// CompAck is no exception, because its timer ends the hold in the cycle an
+// in-time CompAck would. Only simulation builds count.
 `include "slh_assert.svh"
 
 module slh_tracker_entry_terms
@@ -48,6 +48,7 @@ module slh_tracker_entry_terms
     // Broken contracts
     input logic snoop_late_i,
     input logic dram_error_i,
+    input logic dram_late_i,
     input logic compack_miss_i
 );
 
@@ -109,7 +110,7 @@ module slh_tracker_entry_terms
         service_open_q <= 1'b0;
         hold_open_q <= 1'b0;
       end
-      if (snoop_late_i || dram_error_i) begin
+      if (snoop_late_i || dram_error_i || dram_late_i) begin
         broken_q <= 1'b1;
       end
       if (release_start) begin
@@ -221,6 +222,7 @@ module slh_tracker_entry_terms
     bi_late_i,
     snoop_late_i,
     dram_error_i,
+    dram_late_i,
     compack_miss_i
   };
 

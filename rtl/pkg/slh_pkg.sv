@@ -485,6 +485,10 @@ package slh_pkg;
   // behind, and 11 lines between AW and B, so 64 lines never refuse one.
   localparam int unsigned MemWriteDepth = 64;
 
+  // DRAM controller contract: the last R beat of a read within this many
+  // cycles of its first cycle of ARVALID
+  localparam int unsigned DramReadLimit = 40;
+
   // Longest wait of a clean to physical storage for its DRAM write, from its
   // copy or token entering the queue: the B of the youngest write of its line
   // already sent (its AW within 3 cycles, B within 40, and a cycle to see

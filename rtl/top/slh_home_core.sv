@@ -380,6 +380,7 @@ module slh_home_core
   mem_read_t                                  mem_rd;
   logic                                       mem_rd_data_valid;
   mem_read_data_t                             mem_rd_data;
+  logic                      [NumEntries-1:0] mem_rd_late;
   logic                                       mem_queue_line_valid;
   mem_queue_line_t                            mem_queue_line;
   logic                                       mem_wr_valid;
@@ -447,6 +448,7 @@ module slh_home_core
       .mem_rd_o              (mem_rd),
       .mem_rd_data_valid_i   (mem_rd_data_valid),
       .mem_rd_data_i         (mem_rd_data),
+      .mem_rd_late_i         (mem_rd_late),
       .mem_queue_line_valid_i(mem_queue_line_valid),
       .mem_queue_line_i      (mem_queue_line),
       .mem_wr_valid_o        (mem_wr_valid),
@@ -573,7 +575,8 @@ module slh_home_core
       .write_error_resp_o (dram_write_log.resp),
       .read_error_o       (dram_read_error),
       .read_error_line_o  (dram_read_log.line),
-      .read_error_resp_o  (dram_read_log.resp)
+      .read_error_resp_o  (dram_read_log.resp),
+      .read_late_o        (mem_rd_late)
   );
 
   // Maintenance engine

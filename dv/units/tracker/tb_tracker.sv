@@ -127,6 +127,7 @@ module tb_tracker;
       .mem_rd_o           (mem_rd),
       .mem_rd_data_valid_i(mem_rd_data_valid),
       .mem_rd_data_i      (mem_rd_data),
+      .mem_rd_late_i      ('0),
       .mem_queue_line_valid_i(1'b0),
       .mem_queue_line_i   ('0),
       .mem_wr_valid_o     (mem_wr_valid),
