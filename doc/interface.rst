@@ -2360,7 +2360,8 @@ and the last R beats of its pieces are in cycles 150, 155 and 160, the
 pieces are measured at most 40, 45 and 50 cycles, so the burst raises
 ``MAX_LATENCY`` to no more than 50.
 
-Latencies are counted modulo 65536.
+The latency count saturates at 65535, so a transaction that takes longer
+is measured as 65535 cycles.
 
 Monitors
 ~~~~~~~~
@@ -2368,7 +2369,10 @@ Monitors
 When a transaction of requester ``r`` completes with a measured latency
 ``L``, ``MAX_LATENCY[r]`` becomes ``L`` if ``L`` is larger. If ``BOUND[r]``
 is not zero and ``L > BOUND[r]``, ``OVER_COUNT[r]`` counts one and
-``IRQ_STATUS[4]`` is set. The event counters count as follows.
+``IRQ_STATUS[4]`` is set. ``L`` is the saturated latency, so a transaction
+of 65,636 cycles sets ``MAX_LATENCY[r]`` to 65535 and counts against any
+nonzero bound below that, and a ``BOUND[r]`` of 65535 is never exceeded.
+The event counters count as follows.
 
 .. list-table::
    :header-rows: 1

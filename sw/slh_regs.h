@@ -170,7 +170,8 @@
 #define SLH_MAINT_ERROR_CAUSE_ACCESS 2u
 #define SLH_MAINT_ERROR_CAUSE_DECODE 3u
 /* Monitors. MAX_LATENCY, OVER_COUNT and the event counters clear on any
- * write. BOUND of 0 disables the check. */
+ * write. BOUND of 0 disables the check. Latencies saturate at 0xFFFF, so a
+ * BOUND of 0xFFFF is never exceeded. */
 #define SLH_MONITOR_STRIDE      0x10u
 #define SLH_MAX_LATENCY(r)      (0x800u + SLH_MONITOR_STRIDE * (unsigned)(r))
 #define SLH_BOUND(r)            (0x804u + SLH_MONITOR_STRIDE * (unsigned)(r))

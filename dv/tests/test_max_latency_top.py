@@ -1,4 +1,4 @@
-"""MAX_LATENCY and OVER_COUNT at the top of the 16-bit latency count."""
+"""MAX_LATENCY and OVER_COUNT at and past the top of the 16-bit latency count."""
 
 import cocotb
 
@@ -75,7 +75,8 @@ async def test_max_latency_top(dut):
     read finds the fixed offset from the DRAM delay to the measured latency,
     then reads sent at the same frame phase take exactly 65535 cycles and
     65636 cycles. MAX_LATENCY must show 65535, OVER_COUNT must count it
-    against a bound of 65534, and the longer one must count modulo 65536."""
+    against a bound of 65534, and the longer one must saturate at 65535 and
+    count against a bound of 200."""
     env = await start(dut, regions=[RegionSetting(0, SHARED_BASE, SHARED_LIMIT, CLUSTERS, shareable=True,
                                                   time_critical=True)],
                       seed=261, watchdog=3 * COUNT_LIMIT + 20_000)
@@ -100,7 +101,7 @@ async def test_max_latency_top(dut):
     expect_equal(env, "bound violation raised", await regs.read(IRQ_STATUS) & IRQ_BOUND_VIOLATION,
                  IRQ_BOUND_VIOLATION)
 
-    # Past the top the count wraps: 65636 cycles are counted as 100
+    # Past the top the count saturates, so 65636 cycles are counted as 65535
     await regs.write(MAX_LATENCY, 0)
     await regs.write(OVER_COUNT, 0)
     await regs.write(BOUND, 2 * PAST_TOP)
@@ -109,10 +110,10 @@ async def test_max_latency_top(dut):
     expect_equal(env, "offset from the DRAM delay at the same frame phase", past_offset, offset)
     expect_equal(env, "pin latency past the top", latency, COUNT_LIMIT + PAST_TOP)
     await env.cycles(4)
-    expect_equal(env, "MAX_LATENCY[0] counted modulo 65536", await regs.read(MAX_LATENCY), PAST_TOP)
-    expect_equal(env, "OVER_COUNT[0] of the wrapped count against a bound of 200", await regs.read(OVER_COUNT), 0)
-    expect_equal(env, "no bound violation for the wrapped count", await regs.read(IRQ_STATUS) & IRQ_BOUND_VIOLATION,
-                 0)
+    expect_equal(env, "MAX_LATENCY[0] saturated", await regs.read(MAX_LATENCY), TOP)
+    expect_equal(env, "OVER_COUNT[0] of the saturated count against a bound of 200", await regs.read(OVER_COUNT), 1)
+    expect_equal(env, "bound violation for the saturated count", await regs.read(IRQ_STATUS) & IRQ_BOUND_VIOLATION,
+                 IRQ_BOUND_VIOLATION)
     await regs.write(BOUND, 0)
     slow.line = None
     await final_image(env)

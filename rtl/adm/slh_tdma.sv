@@ -252,28 +252,45 @@ module slh_tdma
   // because only its own admissions take those entries, unless software rewrites
   // its region or TC_ENTRIES meanwhile. Pool eligibility can come and go, and we
   // keep the first cycle it was seen for that head.
+  // A head can wait for admission longer than the stamp counts, so each stamp
+  // carries a flag set once 65536 cycles have passed since it. The stamp is
+  // 65535 cycles old when it equals now_q + 1.
   logic   [NumRequesters-1:0] own_seen_q;
   logic   [NumRequesters-1:0] reclaim_seen_q;
   stamp_t [NumRequesters-1:0] own_stamp_q;
   stamp_t [NumRequesters-1:0] reclaim_stamp_q;
+  logic   [NumRequesters-1:0] own_wrapped_q;
+  logic   [NumRequesters-1:0] reclaim_wrapped_q;
   stamp_t [NumRequesters-1:0] own_since;
   stamp_t [NumRequesters-1:0] reclaim_since;
+  logic   [NumRequesters-1:0] own_wraps;
+  logic   [NumRequesters-1:0] reclaim_wraps;
+  stamp_t                     stamp_top;
+
+  assign stamp_top = now_q + 1'b1;
 
   always_comb begin
     for (int unsigned r = 0; r < NumRequesters; r++) begin
-      own_since[r]     = own_seen_q[r] ? own_stamp_q[r] : now_q;
+      own_since[r] = own_seen_q[r] ? own_stamp_q[r] : now_q;
       reclaim_since[r] = reclaim_seen_q[r] ? reclaim_stamp_q[r] : now_q;
+      own_wraps[r] = own_seen_q[r] && (own_wrapped_q[r] || (own_stamp_q[r] == stamp_top));
+      reclaim_wraps[r] = reclaim_seen_q[r] &&
+          (reclaim_wrapped_q[r] || (reclaim_stamp_q[r] == stamp_top));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      own_seen_q      <= '0;
-      reclaim_seen_q  <= '0;
-      own_stamp_q     <= '0;
-      reclaim_stamp_q <= '0;
+      own_seen_q        <= '0;
+      reclaim_seen_q    <= '0;
+      own_stamp_q       <= '0;
+      reclaim_stamp_q   <= '0;
+      own_wrapped_q     <= '0;
+      reclaim_wrapped_q <= '0;
     end else begin
       for (int unsigned r = 0; r < NumRequesters; r++) begin
+        own_wrapped_q[r]     <= own_wraps[r];
+        reclaim_wrapped_q[r] <= reclaim_wraps[r];
         if (grant[r]) begin
           own_seen_q[r]     <= 1'b0;
           reclaim_seen_q[r] <= 1'b0;
@@ -293,14 +310,17 @@ module slh_tdma
 
   // Admitted record
   stamp_t winner_stamp;
+  logic   winner_wrapped;
   logic   sched_valid_q;
   adm_t   sched_q;
 
   always_comb begin
-    winner_stamp = '0;
+    winner_stamp   = '0;
+    winner_wrapped = 1'b0;
     for (int unsigned r = 0; r < NumRequesters; r++) begin
       if (grant[r]) begin
         winner_stamp |= reclaim ? reclaim_since[r] : own_since[r];
+        winner_wrapped |= reclaim ? reclaim_wraps[r] : own_wraps[r];
       end
     end
   end
@@ -320,6 +340,7 @@ module slh_tdma
       sched_q.req            <= winner_req;
       sched_q.region         <= winner_region;
       sched_q.eligible_stamp <= winner_stamp;
+      sched_q.stamp_wrapped  <= winner_wrapped;
       sched_q.reclaimed      <= reclaim;
     end
   end

@@ -98,6 +98,7 @@ module slh_tracker
     output entry_mask_t                   txn_done_o,
     output requester_t   [NumEntries-1:0] txn_requester_o,
     output stamp_t       [NumEntries-1:0] txn_eligible_o,
+    output entry_mask_t                   txn_wrapped_o,
     output stamp_t                        txn_finish_o,
     output logic                          filter_hit_o,
     output logic         [           2:0] snoops_sent_o,
@@ -154,6 +155,7 @@ module slh_tracker
   home_dat_t     [NumEntries-1:0] dat;
   entry_mask_t                    done;
   stamp_t        [NumEntries-1:0] eligible_stamp;
+  entry_mask_t                    eligible_wrapped;
   entry_mask_t                    compack_miss;
 
   // Grants
@@ -657,6 +659,7 @@ module slh_tracker
         .alloc_i            (alloc_valid_i && (alloc_entry_i == entry_t'(e))),
         .adm_valid_i        (adm_valid_i && (adm_i.entry == entry_t'(e))),
         .adm_i              (adm_i),
+        .now_i              (now_i),
         .released_i         (released[e]),
         .clear_i            (clear[e]),
         .bi_released_i      (bi_released[e]),
@@ -734,6 +737,7 @@ module slh_tracker
         .compack_txn_id_i   (compack_txn_id[e]),
         .done_o             (done[e]),
         .eligible_stamp_o   (eligible_stamp[e]),
+        .eligible_wrapped_o (eligible_wrapped[e]),
         .compack_miss_o     (compack_miss[e])
     );
   end
@@ -800,6 +804,7 @@ module slh_tracker
   assign txn_done_o = done;
   assign txn_requester_o = requester;
   assign txn_eligible_o = eligible_stamp;
+  assign txn_wrapped_o = eligible_wrapped;
   assign txn_finish_o = now_i;
   assign filter_hit_o = answer_valid && (lookup_rsp_i.kind == LookupAccess) &&
       lookup_rsp_i.filter_used && lookup_rsp_i.filter_hit;

@@ -28,9 +28,10 @@ module slh_tracker_entry
     input tc_entries_t           tc_entries_i,
 
     // Allocation and the admitted record
-    input logic alloc_i,
-    input logic adm_valid_i,
-    input adm_t adm_i,
+    input logic   alloc_i,
+    input logic   adm_valid_i,
+    input adm_t   adm_i,
+    input stamp_t now_i,
 
     // Same-line chain
     input  logic       released_i,
@@ -130,6 +131,7 @@ module slh_tracker_entry
     // Events
     output logic   done_o,
     output stamp_t eligible_stamp_o,
+    output logic   eligible_wrapped_o,
     output logic   compack_miss_o
 );
 
@@ -821,6 +823,24 @@ module slh_tracker_entry
   assign buf_index_o = buf_index_q;
   assign done_o = last_response;
   assign eligible_stamp_o = stamp_q;
+
+  // Latency past the stamp count
+  // The monitors saturate the measured latency, so we flag the record once
+  // 65536 cycles have passed since its stamp, which happens when the stamp
+  // equals now_i + 1.
+  logic wrapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrapped_q <= 1'b0;
+    end else if (adm_valid_i) begin
+      wrapped_q <= adm_i.stamp_wrapped || (adm_i.eligible_stamp == now_i + 1'b1);
+    end else if (stamp_q == now_i + 1'b1) begin
+      wrapped_q <= 1'b1;
+    end
+  end
+
+  assign eligible_wrapped_o = wrapped_q;
 
   // Fields that only other units read
   logic unused_fields;

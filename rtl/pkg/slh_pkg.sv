@@ -426,6 +426,7 @@ package slh_pkg;
     adm_req_t     req;
     region_attr_t region;
     stamp_t       eligible_stamp;
+    logic         stamp_wrapped;
     logic         reclaimed;
   } adm_t;
 

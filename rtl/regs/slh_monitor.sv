@@ -5,7 +5,7 @@
 // first stage registers each entry's latency and whether it broke its bound,
 // and the second folds them into the requester's maximum and over-bound count.
 // Several entries of one requester can finish in the same cycle, so the fold
-// takes the largest of them.
+// takes the largest of them. A latency past 65535 cycles is counted as 65535.
 module slh_monitor
   import slh_pkg::*;
 #(
@@ -24,6 +24,7 @@ module slh_monitor
     input entry_mask_t                  txn_done_i,
     input requester_t  [NumEntries-1:0] txn_requester_i,
     input stamp_t      [NumEntries-1:0] txn_eligible_i,
+    input entry_mask_t                  txn_wrapped_i,
 
     // Events
     input logic                             filter_hit_i,
@@ -116,7 +117,7 @@ module slh_monitor
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
-      latency[e] = now_i - txn_eligible_i[e];
+      latency[e] = txn_wrapped_i[e] ? '1 : now_i - txn_eligible_i[e];
       entry_bound[e] = (32'(txn_requester_i[e]) < NumRequesters) ? bound_q[txn_requester_i[e]] : '0;
     end
   end

@@ -112,6 +112,7 @@ module slh_home_core
   entry_mask_t                    txn_done;
   requester_t   [ NumEntries-1:0] txn_requester;
   stamp_t       [ NumEntries-1:0] txn_eligible;
+  entry_mask_t                    txn_wrapped;
   stamp_t                         txn_finish;
   logic                           filter_hit;
   logic                           back_inval;
@@ -173,6 +174,7 @@ module slh_home_core
       .txn_done_i        (txn_done),
       .txn_requester_i   (txn_requester),
       .txn_eligible_i    (txn_eligible),
+      .txn_wrapped_i     (txn_wrapped),
       .filter_hit_i      (filter_hit),
       .snoop_sent_i      (cluster_i.snoop_sent),
       .back_inval_i      (back_inval),
@@ -461,6 +463,7 @@ module slh_home_core
       .txn_done_o            (txn_done),
       .txn_requester_o       (txn_requester),
       .txn_eligible_o        (txn_eligible),
+      .txn_wrapped_o         (txn_wrapped),
       .txn_finish_o          (txn_finish),
       .filter_hit_o          (filter_hit),
       .snoops_sent_o         (snoops_sent),

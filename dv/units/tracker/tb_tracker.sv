@@ -600,6 +600,7 @@ module tb_tracker;
     adm.region.shareable <= 1'b1;
     adm.region.way_mask <= '1;
     adm.eligible_stamp <= stamp_t'(cycle);
+    adm.stamp_wrapped <= 1'b0;
     @(posedge clk);
     adm_valid <= 1'b0;
   endtask
