@@ -426,6 +426,7 @@ package slh_pkg;
     adm_req_t     req;
     region_attr_t region;
     stamp_t       eligible_stamp;
+    logic         stamp_wrapped;
     logic         reclaimed;
   } adm_t;
 
@@ -484,6 +485,10 @@ package slh_pkg;
   // no line waiting for its AW, two for the slot in progress, one for the AW
   // behind, and 11 lines between AW and B, so 64 lines never refuse one.
   localparam int unsigned MemWriteDepth = 64;
+
+  // DRAM controller contract: the last R beat of a read within this many
+  // cycles of its first cycle of ARVALID
+  localparam int unsigned DramReadLimit = 40;
 
   // Longest wait of a clean to physical storage for its DRAM write, from its
   // copy or token entering the queue: the B of the youngest write of its line

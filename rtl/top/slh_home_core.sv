@@ -112,6 +112,7 @@ module slh_home_core
   entry_mask_t                    txn_done;
   requester_t   [ NumEntries-1:0] txn_requester;
   stamp_t       [ NumEntries-1:0] txn_eligible;
+  entry_mask_t                    txn_wrapped;
   stamp_t                         txn_finish;
   logic                           filter_hit;
   logic                           back_inval;
@@ -173,6 +174,7 @@ module slh_home_core
       .txn_done_i        (txn_done),
       .txn_requester_i   (txn_requester),
       .txn_eligible_i    (txn_eligible),
+      .txn_wrapped_i     (txn_wrapped),
       .filter_hit_i      (filter_hit),
       .snoop_sent_i      (cluster_i.snoop_sent),
       .back_inval_i      (back_inval),
@@ -380,6 +382,7 @@ module slh_home_core
   mem_read_t                                  mem_rd;
   logic                                       mem_rd_data_valid;
   mem_read_data_t                             mem_rd_data;
+  logic                      [NumEntries-1:0] mem_rd_late;
   logic                                       mem_queue_line_valid;
   mem_queue_line_t                            mem_queue_line;
   logic                                       mem_wr_valid;
@@ -447,6 +450,7 @@ module slh_home_core
       .mem_rd_o              (mem_rd),
       .mem_rd_data_valid_i   (mem_rd_data_valid),
       .mem_rd_data_i         (mem_rd_data),
+      .mem_rd_late_i         (mem_rd_late),
       .mem_queue_line_valid_i(mem_queue_line_valid),
       .mem_queue_line_i      (mem_queue_line),
       .mem_wr_valid_o        (mem_wr_valid),
@@ -459,6 +463,7 @@ module slh_home_core
       .txn_done_o            (txn_done),
       .txn_requester_o       (txn_requester),
       .txn_eligible_o        (txn_eligible),
+      .txn_wrapped_o         (txn_wrapped),
       .txn_finish_o          (txn_finish),
       .filter_hit_o          (filter_hit),
       .snoops_sent_o         (snoops_sent),
@@ -573,7 +578,8 @@ module slh_home_core
       .write_error_resp_o (dram_write_log.resp),
       .read_error_o       (dram_read_error),
       .read_error_line_o  (dram_read_log.line),
-      .read_error_resp_o  (dram_read_log.resp)
+      .read_error_resp_o  (dram_read_log.resp),
+      .read_late_o        (mem_rd_late)
   );
 
   // Maintenance engine
