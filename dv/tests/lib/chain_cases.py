@@ -4,10 +4,9 @@ from cocotb.triggers import RisingEdge, Timer
 
 from model.encodings import Snp, State
 
-from .cluster_agent import SNOOP_CONTRACT, SnoopPlan
+from .cluster_agent import COMPACK_CONTRACT, SNOOP_CONTRACT, SnoopPlan
 from .registers import COMPACK_LOG, IRQ_STATUS, SNOOP_LOG
 
-COMPACK_CONTRACT = 8
 IRQ_SNOOP_TIMEOUT = 1 << 0
 IRQ_COMPACK_TIMEOUT = 1 << 1
 IRQ_DRAM_READ_ERROR = 1 << 3
