@@ -6,7 +6,7 @@ import cocotb
 
 from lib.axi_bursts import attach
 from lib.bounds import register_bound, reset_table
-from lib.cluster_agent import SnoopPlan
+from lib.cluster_agent import COMPACK_CONTRACT, SnoopPlan
 from lib.latency import LatencyChecker, saturate
 from lib.registers import (
     BOUND, CLUSTERS, COMPACK_LOG, IO_PORTS, IRQ_COMPACK_TIMEOUT, IRQ_SNOOP_TIMEOUT, IRQ_STATUS, LOG_VALID,
@@ -33,7 +33,7 @@ SET_LINES = 14
 IO_LINES = 64
 
 SNOOP_TIMEOUT = 24
-COMPACK_TIMEOUT = 8
+COMPACK_TIMEOUT = COMPACK_CONTRACT
 # The home checks a round in t + SNOOP_TIMEOUT + 5 and takes a plain answer
 # on the pins by t + SNOOP_TIMEOUT + 3, so 28 cycles is already late
 LATE_SNOOP = (SNOOP_TIMEOUT + 8, SNOOP_TIMEOUT + 60)
@@ -61,68 +61,6 @@ def keeper_plan(agent, snoop):
     if snoop.line in agent.writes_pending:
         return SnoopPlan(delay=agent.rng.randint(1, 10))
     return edge_plan(agent, snoop)
-
-
-def spec_bounds():
-    """L(r) = W(r) + A + P(r) * H + Hm + B + S for the region table above
-    under the reset schedule, the reset TC_ENTRIES and the reset contracts,
-    derived step by step from the latency bound section."""
-    def turns(count):
-        return 1 + count // 8
-
-    # Urgent contenders: the four clusters hold two time-critical entries
-    # each, and entries 0 to 7 and the pool can start a back-invalidation
-    urgent_txns = 4 * 2
-    urgent_entries = 8 + 3
-    urgent_rounds = urgent_txns + 11
-    n, n_t, n_r = urgent_entries - 1, urgent_txns - 1, urgent_rounds - 1
-    urgent = {
-        "buf": n_t + turns(n_t),
-        "lkp": 2 * (n + turns(n)) + 1,
-        "rnd": n_r + turns(n_r),
-        "slc": 15 + turns(15),
-        "ar": 2 * (n_t + turns(n_t) + 1),
-        "q": n + turns(n) + 6,
-        "v": 15 + turns(15) + 1,
-    }
-    # Best-effort: every arbiter can see urgent work in this table
-    grants = 9 * 16 - 1
-    best_effort = {"buf": grants, "lkp": 2 * grants + 1, "rnd": grants, "slc": grants, "ar": 2 * (grants + 1),
-                   "q": grants + 6, "v": urgent["v"]}
-
-    snoop_round = SNOOP_TIMEOUT + 8
-    compack = COMPACK_TIMEOUT + 4
-
-    def holds(waits, channel):
-        settle = waits["lkp"] + 3 + max(waits["rnd"] + snoop_round, waits["ar"] + 46, waits["slc"] + 4)
-        settle_data = settle + waits["buf"] + 1
-        service_data = settle_data + 2 + channel
-        hold = max(service_data + compack,
-                   max(settle_data, waits["lkp"] + 3 + waits["v"]) + waits["slc"] + 5,
-                   settle_data + waits["q"] + 5,
-                   settle_data + waits["lkp"] + 4)
-        return service_data, hold
-
-    back_invalidation = urgent["rnd"] + snoop_round + urgent["lkp"] + 3 + max(urgent["slc"], urgent["q"]) + 5
-    # A cluster's urgent line waits for its other time-critical entry and one
-    # best-effort turn. An AXI port has no urgent work, so its channel is
-    # round-robin over its four entries.
-    cluster_channel = 4 * (2 + turns(1))
-    io_channel = 4 * (4 - 1)
-    cluster_service, cluster_hold = holds(urgent, cluster_channel)
-    io_service, io_hold = holds(best_effort, io_channel)
-
-    table = reset_table()
-    bounds = {}
-    for requester in range(FIRST_IO_REQUESTER + NUM_IO_PORTS):
-        owned = [slot for slot, owner in enumerate(table) if owner == requester]
-        gaps = [(owned[(index + 1) % len(owned)] - slot) % 32 or 32 for index, slot in enumerate(owned)]
-        wait = 8 * max(gaps) - 1
-        if requester < FIRST_IO_REQUESTER:
-            bounds[requester] = wait + 3 + 3 * cluster_hold + 0 + back_invalidation + cluster_service
-        else:
-            bounds[requester] = wait + 3 + 3 * io_hold + 0 + back_invalidation + io_service
-    return bounds
 
 
 class Breaker:
@@ -208,12 +146,9 @@ async def test_contract_breaker(dut):
     env = await start(dut, regions=regions(), seed=211, watchdog=2 * PHASE_CYCLES + 60_000)
     env.track_model = False
     checker = LatencyChecker(env)
-    bounds = spec_bounds()
     others = KEEPERS + tuple(FIRST_IO_REQUESTER + port for port in range(NUM_IO_PORTS))
+    bounds = {requester: register_bound(requester, env.model.regions, reset_table()) for requester in others}
     for requester in others:
-        cross = register_bound(requester, env.model.regions, reset_table())
-        if cross != bounds[requester]:
-            env.log.warning(f"bound of requester {requester}: {bounds[requester]} here, {cross} in lib.bounds")
         await env.regs.write(BOUND + MONITOR_STRIDE * requester, bounds[requester])
     env.log.info(f"bounds {bounds}")
 
@@ -253,7 +188,7 @@ async def test_contract_breaker(dut):
                                   if txn.err != Err.OKAY else None)
     for index in KEEPERS:
         env.clusters[index].snoop_hooks = [keeper_plan]
-        env.clusters[index].compack_delay = (4, 7)
+        env.clusters[index].compack_delay = (1, COMPACK_CONTRACT)
     env.dram.slowest = True
     checker.start()
     io_lines = [[best_effort_line(512 * port + index) for index in range(IO_LINES)] for port in range(4)]
