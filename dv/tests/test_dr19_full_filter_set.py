@@ -20,6 +20,9 @@ SET_INDEX = 40
 # all sixteen entries are admitted, one per slot
 CONTRACT = 250
 HOLD_DELAY = 200
+# The engine's clean of its line waits behind that line's back-invalidation,
+# which must stay open until the sixteenth admission, two slots later
+BACK_DELAY = 40
 SPACING = 8
 ENTRIES = 16
 
@@ -73,8 +76,14 @@ async def test_dr19_full_filter_set(dut):
         if snoop.snoop_id & 1 or snoop.line not in held or not phase["long"]:
             return None
         return SnoopPlan(delay=HOLD_DELAY, late=True, exact=True)
+
+    def slow_victim(agent, snoop):
+        if not snoop.snoop_id & 1 or snoop.line not in victims or not phase["long"]:
+            return None
+        return SnoopPlan(delay=BACK_DELAY, late=True, exact=True)
+    victims = {lines[index] for index in PRESENT}
     for agent in clusters:
-        agent.snoop_hooks = [late_owner]
+        agent.snoop_hooks = [late_owner, slow_victim]
 
     maint = Maintenance(env)
     await maint.enable_done_irq()
