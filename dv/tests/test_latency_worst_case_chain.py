@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from lib.admission import TC_ENTRIES
 from lib.bounds import line_bound, reset_table
 from lib.chain_cases import at_cycle, expect_no_timeouts, normal_timing, pin_log, round_of, slow_chain, snoops_to
 from lib.cluster_agent import SNOOP_CONTRACT
@@ -21,6 +22,7 @@ from test_latency_worst_case import frame_start, slot_phase
 FILTER_SETS = 512
 MEASURED = 0
 PREDECESSORS = (1, 2, 3)
+CLUSTER_NUMBERS = (MEASURED,) + PREDECESSORS
 REQUIRED_BOUND = 384
 DRAM_LIMIT = 40
 
@@ -43,10 +45,14 @@ SATURATING_WORKERS = 16
 CHAIN_INDEX = 96
 BUSY_INDEX = 700
 
+# The measured read becomes eligible behind its own cluster's evicting read,
+# which is time-critical too, so every cluster gets two time-critical entries
+TC_LIMIT = 2
+ALL_CLUSTERS_TWO = 0xAA
+
 # Contract and structure figures (latency bound section)
-TC_ENTRIES_RESET = 2
 CLUSTER_READ_ENTRIES = 11
-LOOKUP, SNOOP_ROUND, DRAM_READ, SLC_READ, RESPONSE, COMPACK, WRITE = 3, 32, 46, 4, 2, 12, 5
+LOOKUP, SNOOP_ROUND, DRAM_READ, SLC_READ, RESPONSE, COMPACK, WRITE = 3, 32, 46, 4, 2, 5, 5
 VICTIM_PATH, DROP, ADMISSION, URGENT_RUN, SLC_CONTENDERS = 6, 4, 3, 8, 15
 
 
@@ -74,7 +80,7 @@ def cluster_read_bound(slot_gap):
     cluster, AXI port and the engine is in a time-critical host mask, so
     every entry is an urgent contender at the lookup and the write-queue
     port."""
-    urgent_transactions = 4 * TC_ENTRIES_RESET + 4 + 1
+    urgent_transactions = 4 * TC_LIMIT + 4 + 1
     urgent_entries = CLUSTER_READ_ENTRIES + 4 + 1
     urgent_rounds = urgent_transactions + CLUSTER_READ_ENTRIES
     n, n_t, n_r = urgent_entries - 1, urgent_transactions - 1, urgent_rounds - 1
@@ -98,7 +104,7 @@ def cluster_read_bound(slot_gap):
                    time + queue_wait + WRITE,
                    time + lookup_wait + DROP)
 
-    cluster_channel = channel(TC_ENTRIES_RESET)
+    cluster_channel = channel(TC_LIMIT)
     predecessor = settle(True)
     hold = max(predecessor + RESPONSE + cluster_channel + COMPACK, last_paths(predecessor))
     engine_time = settle(False)
@@ -126,6 +132,7 @@ async def test_latency_worst_case_chain(dut):
     entries and all four AXI ports keep time-critical work on their own
     lines running meanwhile."""
     env = await start(dut, regions=regions(), seed=59, watchdog=60_000)
+    await env.regs.write(TC_ENTRIES, ALL_CLUSTERS_TWO)
     checker = LatencyChecker(env)
     clusters = env.clusters
     chain_line = shared_line(CHAIN_INDEX)
@@ -281,7 +288,7 @@ async def test_latency_worst_case_chain(dut):
     latency = measured.end_cycle - 1 - eligible
     bound, terms = cluster_read_bound(slot_gap=8)
     shared_bound = line_bound(MEASURED, env.model.region_for(chain_line)[1], reset_table(), env.model.regions,
-                              write_data=False)
+                              write_data=False, tc_entries={cluster: TC_LIMIT for cluster in CLUSTER_NUMBERS})
     monitored = await env.regs.read(MAX_LATENCY)
     env.log.info(f"frame starts in cycle {first}, cluster {MEASURED} eligible in cycle {eligible}")
     env.log.info(f"  engine clean of L snoops cluster 3 in cycle {engine[0].cycle}, answered "
