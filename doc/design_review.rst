@@ -87,7 +87,7 @@ Findings on the plan
      - A timed-out round gives an error with no data or unique grant, and
        the filter keeps the late cluster present and owner. Quarantine is
        per cluster and identifier, and a round that needs a quarantined
-       pair times out at once. CompAck has an 8-cycle contract and a timer.
+       pair times out at once. CompAck has a 2-cycle contract and a timer.
      - ``test_dr08_snoop_timeout``
    * - DR-9
      - A DRAM read error left the filled SLC way valid, so a later read hit
@@ -138,8 +138,9 @@ Findings on the plan
      - The line hold time depended on CompAck, which had no contract, so a
        slow CompAck stretched every chain and a missing one hung it.
      - high
-     - CompAck must come within 8 cycles of the last response beat. A
-       timer enforces it and the 8 cycles are part of H (61).
+     - CompAck must be on the pins within 2 cycles of the last response
+       beat (``COMPACK_TIMEOUT``, reset 2). A timer enforces it, and the
+       contract and the 3 cycles of the CompAck path are part of ``H``.
      - ``test_dr14_compack_timeout``, ``test_latency_random``
    * - DR-15
      - With "any way" as the last victim choice, one line could be

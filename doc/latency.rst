@@ -60,14 +60,15 @@ Terms
      - Service, from release to the cycle the last response beat leaves
        the home. The snoop round, the DRAM read and the SLC read run side by
        side, so only the longest counts.
-     - ``t + 2 + Wch`` (see `Hold paths`_). 118 for an urgent cluster read,
-       124 with write data.
+     - ``t + 2 + Wch`` (see `Hold paths`_). 95 for an urgent cluster read,
+       101 with write data.
    * - ``H``
      - Time one cluster or IO predecessor holds the line, from its release
-       to the release of the next transaction on the line. It ends when the
-       last response beat has left, CompAck is in, and every SLC write,
-       write-queue write and SLC way drop owed for the line is done.
-     - Longest of the four hold paths. 171 for an urgent cluster entry.
+       to the release of the next transaction on the line. It ends once the
+       last response beat has left, CompAck is in, every SLC write,
+       write-queue write and SLC way drop owed for the line is done, and a
+       waiting successor has taken the line.
+     - Longest of the five hold paths. 148 for an urgent cluster entry.
    * - ``P(r)``
      - Number of other clusters and AXI ports that can reach the line,
        counted from the host mask of its region.
@@ -78,7 +79,7 @@ Terms
        written into the SLC or the write queue. A clean to physical storage
        writes its dirty line into the SLC and into the write queue with two
        grants of its own, so the copy needs no second read of the SLC line.
-     - Longest of ``S`` and the last three hold paths. 165 for an urgent
+     - Longest of ``S`` and the last four hold paths. 142 for an urgent
        entry, or 0 if the engine cannot reach the region.
    * - ``B``
      - One back-invalidation ahead, from its release to the release of the
@@ -88,7 +89,7 @@ Terms
        waiting behind it, so its waits are those of our own class. Without
        dirty data it ends with the round, so the figure is then only an
        upper bound.
-     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc + 1, Wq) + 5``. 154 in an urgent
+     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc + 1, Wq) + 5``. 131 in an urgent
        region, or 0 in a private region.
 
 The components without any wait are the following.
@@ -140,8 +141,9 @@ Hold paths
 ~~~~~~~~~~
 
 An entry is released when the entry ahead hands the line over (its last
-response beat has left, its CompAck is in, its write-queue writes are taken
-and any unused SLC way is given back). An SLC write that the entry ahead
+response beat has left, its CompAck is in, its write-queue writes are taken,
+any unused SLC way is given back and, if we were waiting, we have taken its
+line). An SLC write that the entry ahead
 still owes does not hold the line, but it keeps that entry's claim, and the
 entry behind reads and writes the line in the SLC or DRAM only after every
 claim ahead has ended. We call the first cycle in which an entry is released
@@ -172,19 +174,23 @@ waits ``W...`` are those of the entry's class from the next section.
 The victim read starts right after the lookup, next to the snoop round and
 the DRAM read, and the fill that overwrites the victim's way waits for it.
 A fill that gets no data gives its way back with a second lookup. An entry
-that has settled offers its line to the entry behind, which takes it on the
-port buffer bus in the offering entry's class, so the hand-over waits at
-most ``Wbuf`` and two cycles after settling. An entry that took a line
-reads neither the SLC nor DRAM, so its own ``t`` is no longer than the
-formula, which still counts a read in every hold.
+that has settled offers its line to the entry right behind, which takes it
+on the port buffer bus in the offering entry's class and age. The offering
+entry hands over in the cycle after that grant, so the pass ends at most
+``Wbuf`` + 2 cycles after settling. An entry that took a line reads neither
+the SLC nor DRAM, so its own ``t`` is no longer than the formula. The
+formula still counts a DRAM read in every hold, because a successor is
+only known to take the line when it is waiting at the time of the offer.
 
 The SLC write of a back-invalidation can wait one grant more than ``Wslc``,
 for the SLC read of its own entry, which the entry offers first.
 
 For example, an urgent cluster write-back in the example of the next
-section has ``t`` = 47 + 3 + max(14 + 32, 12 + 46, 52 + 4) + 5 + 1 = 114
-and ``S`` = 114 + 2 + 8 = 124. Its hold paths are 136, 171, 139 and 165,
-so ``H`` = 171 and the victim read followed by the SLC write sets it.
+section has ``t`` = 24 + 3 + max(14 + 32, 12 + 46, 52 + 4) + 5 + 1 = 91
+and ``S`` = 91 + 2 + 8 = 101. Its hold paths are 106, 148, 116, 119 and 98,
+so ``H`` = 148 and the victim read followed by the SLC write sets it. The
+pass of the line (98) is never the longest path, because ``Wslc`` is larger
+than ``Wbuf`` in every region table.
 
 Arbitration after admission
 ---------------------------
@@ -257,9 +263,9 @@ hands its line on only after its write is in the queue. So a write that
 passes another at the port never reorders the writes of a line (design
 review RV2-10).
 
-No resource is held while its holder waits for another. The lookup holds a
-stalled request only while the set write-back buffer drains, which needs no
-other resource. The SLC data port refuses only victim reads, and only while
+No resource is held while its holder waits for another. The lookup
+pipeline takes a request in every cycle, because the filter and tag arrays
+write their sets back on a RAM port of their own. The SLC data port refuses only victim reads, and only while
 the victim buffer is full, and those sit out. DRAM takes an offered read
 address within its acceptance rule, the snoop round issue and the port
 buffer read take every grant, and the response and data channels always
@@ -364,9 +370,9 @@ data port, whose victim reads are always urgent.
      - ``g``, 143
      - 5
    * - Lookup ``Wlkp``
-     - ``2 * (n + b(n)) + 1``, ``k`` = 5
-     - ``2 * g + 1``, 1367
-     - 47
+     - ``n + b(n) + 1``, ``k`` = 5
+     - ``g + 1``, 684
+     - 24
    * - Snoop round issue ``Wrnd``
      - ``n + b(n)``, ``k`` = 3
      - ``g``, 413
@@ -395,10 +401,9 @@ data port, whose victim reads are always urgent.
 A tracker write also waits while a victim of its own line is still on its
 way from the SLC, which takes at most the 6 cycles of the two read stages
 and the four victim buffer slots, because the queue takes every victim in
-its first cycle. A lookup costs two cycles, because the filter and tag
-arrays are single-port SRAMs. Every lookup writes its set back through a
-four-deep buffer that drains only in cycles without a read, so back-to-back
-lookups enter one every second cycle. A DRAM read address costs two cycles a
+its first cycle. A lookup grant costs one cycle, because the filter and tag
+arrays write their sets back on a port of their own and the pipeline takes a
+lookup every cycle. A DRAM read address costs two cycles a
 grant, and one more grant covers an address already offered, younger or
 best-effort, which AXI does not allow to be taken back. ``E`` is the number of entries a
 requester can hold: 5 for a cluster, 4 for an AXI port of the hn build, 8
@@ -446,8 +451,8 @@ case, so the bound is not yet proven for the traffic that causes it.
        adds no cycle beyond the hold terms.
    * - Pass of the line to the entry behind
      - ``H``, ``Hm`` (``Wbuf``)
-     - The taker asks for the port buffer bus in the class of the offering
-       entry, and an offering entry and its taker make one request at a
+     - The taker asks for the port buffer bus in the class and age of the
+       offering entry, and an offering entry and its taker make one request at a
        time, as the offering entry's own buffer read did, so the urgent
        contenders stay ``uT``. The offering entry hands over in the cycle
        after the grant.
@@ -457,10 +462,9 @@ case, so the bound is not yet proven for the traffic that causes it.
        urgent entry in the example above.
    * - Lookup arbitration
      - ``S``, ``H``, ``Hm``, ``B`` (``Wlkp``)
-     - The class arbiter, at two cycles a grant while the set write-back
-       buffer drains. This covers many entries released in the same cycle,
-       as after a back-invalidation that several chains wait for. 47
-       cycles.
+     - The class arbiter, at one cycle a grant. This covers many entries
+       released in the same cycle, as after a back-invalidation that
+       several chains wait for. 24 cycles.
    * - Snoop round issue slot
      - ``S``, ``Hm``, ``B`` (``Wrnd``)
      - One round per cycle, the class arbiter over the own and
@@ -502,16 +506,17 @@ case, so the bound is not yet proven for the traffic that causes it.
        never waits for a DRAM write response.
    * - Write queue ahead of a clean to physical storage
      - ``Wp``, for its own requester
-     - The clean completes in the cycle after every write queued ahead of
-       it has its B. Under the slot budget the queue holds at most 50
-       lines, no write waits for a read, AW runs at most one line ahead of
-       the W burst in progress, and W takes 4 cycles per line, so the last
-       B comes within 4 x 50 + 40 cycles. Completions leave one per cycle,
-       and at most 11 other cleans (one per other entry that can hold a
-       cluster or engine transaction) can complete ahead. ``Wp`` = 200 + 40
-       + 1 + 11 = 252 cycles. Nobody
-       else waits for it, because the line is handed on once the copy or
-       token is queued.
+     - The copy or token of a clean goes on a write ID of its own, so it
+       waits only for the DRAM writes of its own line, not for the whole
+       queue. From the cycle it enters the queue, the youngest write of its
+       line already sent has its AW within 3 cycles and its B within 40 more,
+       seen one cycle later (44). At most 11 other writes of its lane and its
+       own then take 4 cycles each on W, with 6 cycles of fetch and AW (54).
+       Its own B takes 40, its completion 1, and at most 11 other cleans
+       (one per other entry that can hold a cluster or engine transaction)
+       can complete ahead. ``Wp`` = 44 + 54 + 40 + 1 + 11 = 150 cycles
+       (``MemPersistWaitCycles``). Nobody else waits for it, because the
+       line is handed on once the copy or token is queued.
    * - DRAM read address issue
      - ``S`` (``War``)
      - The memory port offers one AR at a time with the class arbiter.
@@ -636,26 +641,26 @@ gives the first case of the next section for both values.
      - Cluster bound
    * - 1 for every cluster (reset)
      - 5
-     - 47
+     - 24
      - 52
      - 14
      - 12
      - 8
-     - 171
-     - 165
-     - 154
-     - 1022
+     - 148
+     - 142
+     - 131
+     - 884
    * - 2 for every cluster
      - 9
-     - 93
+     - 47
      - 84
      - 28
      - 22
      - 12
-     - 292
-     - 281
-     - 246
-     - 1678
+     - 238
+     - 227
+     - 200
+     - 1370
 
 The region is looked up before eligibility, so the admission term ``A`` is
 two cycles (the scheduler's register and the tracker's line compare), and
@@ -677,7 +682,7 @@ the first region and the engine are urgent there,
 and the AXI ports are best-effort everywhere. The figures are those of the
 hold paths with the reset contracts (snoop 24, CompAck 2). ``S`` is the one
 with write data, because ``BOUND[r]`` must hold for every transaction of
-the requester. A cluster read alone (``S`` = 118) comes to 6 cycles less.
+the requester. A cluster read alone (``S`` = 95) comes to 6 cycles less.
 
 .. list-table::
    :header-rows: 1
@@ -694,43 +699,43 @@ the requester. A cluster read alone (``S`` = 118) comes to 6 cycles less.
    * - Cluster, time-critical region
      - 63
      - 3
-     - 3 x 171
-     - 165
-     - 154
-     - 124
-     - 1022
+     - 3 x 148
+     - 142
+     - 131
+     - 101
+     - 884
    * - AXI port 0 to 2, best-effort shareable region
      - 63
      - 3
-     - 4 x 3707
-     - 3563
-     - 2639
-     - 2350
-     - 23446
+     - 4 x 2476
+     - 2332
+     - 1956
+     - 1667
+     - 15925
    * - AXI port 3, same region
      - 127
      - 3
-     - 4 x 3707
-     - 3563
-     - 2639
-     - 2350
-     - 23510
+     - 4 x 2476
+     - 2332
+     - 1956
+     - 1667
+     - 15989
    * - AXI port 0 to 2, private region
      - 63
      - 3
      - 0
-     - 3563
+     - 2332
      - 0
-     - 2350
-     - 5979
+     - 1667
+     - 4065
    * - Maintenance engine, time-critical region
      - 255
      - 3
-     - 4 x 171
+     - 4 x 148
      - 0
-     - 154
-     - 165
-     - 1261
+     - 131
+     - 142
+     - 1123
 
 A predecessor's ``H`` is taken with the longest ``Wch`` of its class over
 the other requesters in the host mask. The best-effort predecessors of an
@@ -739,16 +744,17 @@ channel (``E`` = 5, ``uC`` = 1), while the port's own ``S`` uses ``E`` = 4
 and ``uC`` = 0. The back-invalidation ahead of an AXI port's transaction has
 the port's class, because the port's transaction is its oldest waiter or
 waits behind an older one of the same region. A best-effort hold is
-set by the drop of an unused way, so the longer best-effort channel wait
-does not change it.
+set by the victim read followed by the SLC write (2476, against 2341 for the
+drop of an unused way), so the longer best-effort channel wait does not
+change it.
 
 In the pool build without a time-critical region there is no
 back-invalidation, so ``k`` is 1 everywhere but the lookup (3) and the SLC
 data port (2). Then ``g = m``: 15 at the port buffer read, the round issue,
 the write-queue port and the DRAM read address and 45 at the lookup, and
 278 at the SLC data port, whose victim reads are urgent. With ``Wch`` = 28
-and ``P`` = 7 that gives ``S`` = 422 with write data, ``H`` = 675 and
-``Hm`` = 659, and a bound of 5872 cycles for AXI ports 0 to 6 and 5936 for
+and ``P`` = 7 that gives ``S`` = 377 with write data, ``H`` = 630 and
+``Hm`` = 614, and a bound of 5467 cycles for AXI ports 0 to 6 and 5531 for
 port 7, whose fourth slot goes to maintenance. A time-critical region changes the counts as above.
 
 The table leaves out ``Wp``. A clean to physical storage, from a cluster or
@@ -764,10 +770,8 @@ present clusters, and writes any dirty snoop data into the SLC or the write
 queue. An SLC clean reads the SLC line instead of snooping and finishes
 with the line once the copy is in the write queue. Clean to physical
 storage also finishes with its line at the write queue. Its own completion,
-and so the engine's latency for it, further waits for the DRAM write
-response behind every write queued ahead of it on the single write ID. That
-wait depends on the write queue's occupancy and is not part of the engine's
-figure. One-line commands of clean to PoC and of clean and invalidate are
+and so the engine's latency for it, further waits for the DRAM writes of its
+own line on the persist write ID, which is ``Wp``. One-line commands of clean to PoC and of clean and invalidate are
 measured by ``make test`` (``test_maint_latency``), from the start write to
 the completion interrupt, under cluster traffic. The other operations are
 not measured yet.
@@ -776,70 +780,43 @@ Missed target
 -------------
 
 The requirement for a cluster in the first case is at most 384 cycles, and
-that stays the target. The sound bound is 1022 cycles, so the target is
-missed by 638 cycles. The memory write queue no longer adds a room wait to
-the holds, and what remains is the contention at the shared resources,
-counted in every wait on its own, and a DRAM read inside every hold of the
-chain. Under the time-critical-then-oldest order every use of an older
-transaction is granted ahead of ours at most once over our whole latency,
-so a bound that counted each older transaction once, instead of every wait
-on its own, would be far smaller. The terms and their checks do not count
-that way yet.
+that stays the target. The sound bound is 884 cycles, so the target is
+missed by 500 cycles.
 
-The cuts below could close part of the gap. Each estimate is for the first
-case from the hold paths, alone and then on top of the rows above it, and
-was made with the round-robin arbiter's figures (a bound of 846 cycles at
-``TC_ENTRIES`` 2). They have not been estimated again for the age order.
+The whole gap is in the waits. With every wait at zero the formulas above
+give ``H`` = 57, ``Hm`` = 54, ``B`` = 41 and ``S`` = 52, and the first case
+comes to 63 + 3 + 3 x 57 + 54 + 41 + 52 = 384 cycles, with no margin,
+because each of the three predecessors still counts its own lookup and a
+DRAM read. The rest comes from counting, in every wait on its own, every use
+of every older transaction of the class.
+
+The two recent changes help less than they could, because the terms still
+count per resource and per wait.
+
+* The time-critical-then-oldest order means that a transaction admitted
+  after ours never gets ahead of it, and that each use of an older
+  transaction is granted ahead of ours at most once over our whole latency.
+  The figures do not use the second half. ``Wlkp``, ``Wslc`` and the other
+  waits each count all ``k`` uses of all ``uT - 1`` older transactions, and
+  the holds of the chain count them again for every predecessor.
+* Line passing lets every entry after the first on a chain take the line
+  from the entry ahead instead of reading the SLC or DRAM. The per-entry
+  terms cannot rely on a successor being there at the offer, so ``t`` still
+  counts a DRAM read in every hold, and the pass only adds its own path
+  (``t + Wbuf + 2``), which is never the longest.
+
+Three changes to the analysis and the design would bring the bound down.
 None of them is built.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 10 12 38
-
-   * - Cut
-     - Alone
-     - Bound after
-     - How
-   * - Give an unused way back in the fill's own tag write, without a
-       second lookup
-     - 22
-     - 824
-     - The drop path (``t + Wlkp + 4``) leaves ``H``, which falls from 140
-       to 135.
-   * - Set write-back that takes no read cycles from the lookup (a second
-       array port or banked sets)
-     - 100
-     - 746
-     - A lookup grant costs one cycle, so ``Wlkp`` falls from 27 to 14.
-   * - Round-issue port of its own for back-invalidations
-     - 10
-     - 736
-     - Back-invalidation rounds no longer wait for own rounds, which
-       shortens ``B``. ``S`` is set by the DRAM path and does not change.
-   * - SLC way pinned while a successor waits
-     - 42
-     - 694
-     - A successor reads the SLC instead of DRAM, so the snoop round sets
-       the settle time of every predecessor after the first.
-   * - Forwarding read data beat by beat
-     - 15
-     - 688
-     - The response starts with the first DRAM beat, 3 cycles earlier on
-       every path that ends in a response.
-   * - Releasing the successor at the predecessor's last response beat
-     - 0
-     - 682
-     - Removes CompAck (5) from the first hold path, which is the longest
-       only once the cuts above are in.
-
-With all of them the first case still comes to about 682 cycles. The
-structure of the chain is the limit. With every arbitration wait at zero
-the hold paths give ``H`` = 67, ``Hm`` = 63, ``B`` = 47 and ``S`` = 55, and
-the first case still comes to 432 cycles, because
-each of the three predecessors makes its own lookup and DRAM read. Meeting
-384 therefore needs a successor on a chain to take the line from its
-predecessor's entry, without a DRAM read of its own, or fewer transactions
-counted ahead of a time-critical one.
+* Count each older transaction once over the whole latency, in one
+  interference term beside the chain, instead of once in every wait. The
+  term checks would then assert that sum rather than each wait.
+* Bound a chain with one DRAM read, for its first entry, and the pass path
+  for every later one, now that a successor takes the passed line. That
+  needs the successor to be known at the offer, which the per-entry terms
+  do not yet see.
+* Run lookups ahead, so that an entry has its lookup answer by the time it
+  is released and ``Wlkp`` + 3 leaves every hold on the chain.
 
 Directed worst case
 -------------------
@@ -851,19 +828,20 @@ takes cluster 3's dirty copy to the write queue, a back-invalidation of L
 answered in the contract's last cycle, and a ReadUnique of L from each of
 clusters 1, 2 and 3. Every DRAM read takes exactly 40 cycles, every snoop is
 answered at the contract's edge and every CompAck comes on the last cycle of
-cycles. The AXI ports keep L out of the SLC until the engine's write of L
-has left the write queue, so every read of L on the chain goes to DRAM, and
-the test checks that it did. The measured read becomes eligible behind a
+its contract. The AXI ports keep L out of the SLC until the engine's write
+of L has left the write queue, so the first read of L on the chain goes to
+DRAM at the 40-cycle limit, and every later entry can take the line from the
+entry ahead. The measured read becomes eligible behind a
 time-critical read of its own cluster, so the test sets ``TC_ENTRIES`` to 2
 for every cluster and its bound is the one for 2.
 
-The case reaches every term, but none of them near its figure. The chain
-ahead is admitted during our own slot wait, so ``W`` and the chain overlap
-by about 70 cycles. Each predecessor holds L for about 61 cycles against
-``H`` = 292, because admissions come once per 8-cycle slot and no more than
-two releases line up in one cycle, so no wait after release comes near its
-figure. Most of the gap comes from counting every contender at every
-resource at once.
+The case reaches every term, but none of them near its figure. The test
+measured 231 cycles against a bound of 1359 (`Measured results`_). The
+chain ahead is admitted during our own slot wait, so ``W`` and the chain
+overlap. Admissions come once per 8-cycle slot and no more than two
+releases line up in one cycle, so no wait after release comes near its
+figure, and each predecessor holds L for far less than ``H`` = 238. Most of
+the gap comes from counting every contender at every resource at once.
 
 Across a table swap
 -------------------
@@ -881,7 +859,7 @@ that becomes eligible one cycle after slot 24 started (cycle 193 of the last
 old frame) finds no more cluster 0 slots in that frame, and its first new
 slot is slot 7 of the next frame, at cycle 256 + 56 = 312. It waits 119
 cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) - 1 = 119 instead of
-63, and the bound for the first case above becomes 1078.
+63, and the bound for the first case above becomes 940.
 
 A requester that owns no slot in the new table has no bound under it. Its
 transactions are admitted only in reclaimed slots.
@@ -909,8 +887,8 @@ owns slots.
 4. Add ``Hm`` if the engine is in one of those host masks, and ``B`` if one
    of those regions is shareable.
 5. Take ``S`` with write data if ``r`` sends any.
-6. Add ``Wp`` if ``r`` itself issues clean to physical storage to those
-   regions.
+6. Add ``Wp`` (150 cycles) if ``r`` itself issues clean to physical storage
+   to those regions.
 
 A transaction keeps the class of its region lookup. To make a best-effort
 region time critical, software disables the region, waits until every
@@ -924,9 +902,8 @@ mask, counted from the write that disabled it.
 Before setting ``SWAP``, software raises each ``BOUND[r]`` to its value
 across the swap. After ``STATUS.swap_pending`` clears, it keeps that value
 until every transaction that became eligible before the swap has
-completed, which takes no longer than the bound across the swap itself.
-Two frames are enough for every case above. It then writes the new table's
-value.
+completed, which takes no longer than the bound across the swap itself. It then
+writes the new table's value.
 
 AXI bursts
 ----------
@@ -1017,14 +994,14 @@ the cycle the port can take it:
      - B in cycle ``t_w + 3 + (K + 1) * U(r) + T(N) + 2 + K``. The last ``K``
        cycles are the B responses of other bursts that can go first.
 
-For example, AXI port 0 in a private region has ``L`` = 5979 and ``R`` =
-3707, so ``U`` = 9686 with 16-byte beats. A 256-beat INCR read of 16-byte
+For example, AXI port 0 in a private region has ``L`` = 4065 and ``R`` =
+2476, so ``U`` = 6541 with 16-byte beats. A 256-beat INCR read of 16-byte
 beats is 64 pieces. Alone on the port (``K`` = 0) its last line reaches the
-port at most 63 x 9686 + 5979 = 616,197 cycles after its first piece became
+port at most 63 x 6541 + 4065 = 416,148 cycles after its first piece became
 eligible, and with one other burst outstanding (``K`` = 1) at most 2 x 63 x
-9686 + 5979 = 1,226,415 cycles. A one-line read of another ID that arrives
-behind it sees ``K`` = 1 and ``T(1)`` = 5979, so its last R beat is on the
-pins at most 4 + 2 x 9686 + 5979 + 2 + 15 + 4 = 25,376 cycles after its AR
+6541 + 4065 = 828,231 cycles. A one-line read of another ID that arrives
+behind it sees ``K`` = 1 and ``T(1)`` = 4065, so its last R beat is on the
+pins at most 4 + 2 x 6541 + 4065 + 2 + 15 + 4 = 17,172 cycles after its AR
 handshake, instead of waiting for the 64 pieces.
 
 Measuring at the pins
@@ -1060,8 +1037,8 @@ back-invalidation first waits for the victim line's chain, whose entry
 ahead can be of either class, and runs at either class. So ``R`` is ``H``
 of the entry's class, or ``Wlkp + 3 + H + B`` with the longer ``Wlkp``,
 ``H`` and ``B`` of the two classes for an entry that can start a
-back-invalidation. Under the reset table that is 7716 cycles for a cluster
-and 3707 for an AXI port. It is a design figure like
+back-invalidation. Under the reset table that is 684 + 3 + 2476 + 1956 =
+5119 cycles for a cluster and 2476 for an AXI port. It is a design figure like
 the terms above.
 
 Measured results
@@ -1069,12 +1046,17 @@ Measured results
 
 Every figure below was measured by ``make test`` on the joined design with
 the seed of the test's list line. A maximum is the largest ``MAX_LATENCY``
-of the requesters of the row over the test and its seeds, which the tests
-also hold to the window the pins allow. Random traffic seldom lines up the
-worst case, so these maxima show that the bounds hold in the runs and catch
-large regressions. They do not replace the derivation. The bound of a row
-depends on the test's region table, because the urgent contenders are
-counted from it.
+of the requesters of the row over the test and its seeds, as the test logs
+it, and the tests also hold it to the window the pins allow. Random traffic
+seldom lines up the worst case, so these maxima show that the bounds hold in
+the runs and catch large regressions. They do not replace the derivation.
+The bound of a row depends on the test's region table, because the urgent
+contenders are counted from it, and is the largest bound the test logs for
+the requesters of the row (a read can have a bound a few cycles lower).
+Rows marked "before" were measured before the lookup took one grant a
+cycle, the age order, line passing, the 2-cycle CompAck contract and the
+persist write ID, and have not been run since. Their bounds are the ones
+of that time too.
 
 .. list-table::
    :header-rows: 1
@@ -1086,58 +1068,59 @@ counted from it.
      - Bound (cycles)
    * - ``test_latency_worst_case``
      - cluster 0, the directed worst case, at ``TC_ENTRIES`` 2
-     - 288
-     - 1667
+     - 231
+     - 1359
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
-     - 319
-     - 1369
+     - 243
+     - 1166
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
-     - 94, 156, 236
-     - 1022, 34567 to 34631, 1261
+     - 90, 90, 270
+     - 884, 23353 to 23417, 1123
    * - ``test_latency_io`` and its two seeds
      - clusters, AXI ports, engine
-     - 114, 138, 132
-     - 3094, 3094 to 3158, 3373
+     - 93, 93, 188
+     - 2468, 2468 to 2532, 2739
    * - ``test_mixed_random`` and its two seeds
      - clusters, AXI ports, engine
-     - 132, 178, 268
-     - 3094, 34603 to 34667, 3373
+     - 83, 102, 244
+     - 2468, 23389 to 23453, 2739
    * - ``test_latency_urgent_io`` and its two seeds
      - clusters, AXI ports, engine
-     - 108, 158, 276
-     - 2842, 2842 to 2906, 3121
+     - 97, 430, 244
+     - 2318, 2318 to 2382, 2589
    * - ``test_latency_best_effort`` and its two seeds
      - clusters, best-effort AXI ports, engine
-     - 140, 162, 286
-     - 1022, 16176 to 16240, 1261
+     - 113, 96, 270
+     - 884, 11117 to 11181, 1123
    * - ``test_latency_stress`` and its three seeds
      - clusters, AXI ports
-     - 155, 159
-     - 1022, 13537 to 13601
+     - 97, 106
+     - 884, 9161 to 9225
    * - ``test_latency_writeback_storm`` and its two seeds
      - clusters, AXI ports
-     - 104, 126
-     - 750, 13537 to 13601
+     - 99, 60
+     - 665, 9161 to 9225
    * - ``test_mem_random`` and its two seeds
      - clusters, AXI ports
-     - 138, 167
-     - 3094, 13573 to 13637
+     - 138, 167 (before)
+     - 3094, 13573 to 13637 (before)
    * - ``test_dr11_table_swap``
      - clusters across the swap
      - 100
-     - 1078 for cluster 0, 1022 for the others
+     - 940 for cluster 0, 884 for the others
    * - ``test_pool_random`` and its three seeds
      - pool AXI ports 0 to 6, port 7
-     - 113, 161
-     - 16681, 16745
+     - 113, 161 (before)
+     - 16681, 16745 (before)
    * - ``test_maint_latency``
      - maintenance engine, one-line commands other than clean to physical
        storage, from the start write to the done interrupt
-     - 274
-     - 1261
+     - 274 (before)
+     - 1123
 
-Every measured maximum is at most about a quarter of its bound (AXI port
-0's 319 cycles against 1369 in its directed case). The term checks pass in
-every test, so no single term went over its figure either.
+Every maximum measured since the changes is at most about a quarter of its
+bound (the engine's 270 cycles against 1123 in ``test_latency_random``).
+The term checks passed in every run above, so no single term went over its
+figure either.
