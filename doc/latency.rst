@@ -1112,15 +1112,15 @@ of that time too.
      - 940 for cluster 0, 884 for the others
    * - ``test_pool_random`` and its three seeds
      - pool AXI ports 0 to 6, port 7
-     - 113, 161 (before)
-     - 16681, 16745 (before)
+     - 106, 165
+     - 10384, 10448
    * - ``test_maint_latency``
      - maintenance engine, one-line commands other than clean to physical
        storage, from the start write to the done interrupt
-     - 274 (before)
+     - 275
      - 1123
 
 Every maximum measured since the changes is at most about a quarter of its
-bound (the engine's 270 cycles against 1123 in ``test_latency_random``).
+bound (the engine's 275 cycles against 1123 in ``test_maint_latency``).
 The term checks passed in every run above, so no single term went over its
 figure either.
