@@ -830,8 +830,9 @@ clusters 1, 2 and 3. Every DRAM read takes exactly 40 cycles, every snoop is
 answered at the contract's edge and every CompAck comes on the last cycle of
 its contract. The AXI ports keep L out of the SLC until the engine's write
 of L has left the write queue, so the first read of L on the chain goes to
-DRAM at the 40-cycle limit, and every later entry can take the line from the
-entry ahead. The measured read becomes eligible behind a
+DRAM at the 40-cycle limit, every later entry takes the line from the entry
+ahead, and the test checks that L was read from DRAM only once. The
+measured read becomes eligible behind a
 time-critical read of its own cluster, so the test sets ``TC_ENTRIES`` to 2
 for every cluster and its bound is the one for 2.
 
@@ -840,8 +841,9 @@ measured 231 cycles against a bound of 1359 (`Measured results`_). The
 chain ahead is admitted during our own slot wait, so ``W`` and the chain
 overlap. Admissions come once per 8-cycle slot and no more than two
 releases line up in one cycle, so no wait after release comes near its
-figure, and each predecessor holds L for far less than ``H`` = 238. Most of
-the gap comes from counting every contender at every resource at once.
+figure. In that run the last response beats of the chain came 42 cycles
+apart, against ``H`` = 238. Most of the gap comes from counting every
+contender at every resource at once.
 
 Across a table swap
 -------------------
