@@ -1049,16 +1049,14 @@ Measured results
 Every figure below was measured by ``make test`` on the joined design with
 the seed of the test's list line. A maximum is the largest ``MAX_LATENCY``
 of the requesters of the row over the test and its seeds, as the test logs
-it, and the tests also hold it to the window the pins allow. Random traffic
+it, and the tests also hold it to the window the pins allow.
+``test_dr11_table_swap`` gives the largest latency of a cluster across the
+swap and ``test_maint_latency`` the longest engine command. Random traffic
 seldom lines up the worst case, so these maxima show that the bounds hold in
 the runs and catch large regressions. They do not replace the derivation.
 The bound of a row depends on the test's region table, because the urgent
 contenders are counted from it, and is the largest bound the test logs for
 the requesters of the row (a read can have a bound a few cycles lower).
-Rows marked "before" were measured before the lookup took one grant a
-cycle, the age order, line passing, the 2-cycle CompAck contract and the
-persist write ID, and have not been run since. Their bounds are the ones
-of that time too.
 
 .. list-table::
    :header-rows: 1
@@ -1078,36 +1076,36 @@ of that time too.
      - 1166
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
-     - 90, 90, 270
+     - 94, 159, 265
      - 884, 23353 to 23417, 1123
    * - ``test_latency_io`` and its two seeds
      - clusters, AXI ports, engine
-     - 93, 93, 188
+     - 112, 127, 183
      - 2468, 2468 to 2532, 2739
    * - ``test_mixed_random`` and its two seeds
      - clusters, AXI ports, engine
-     - 83, 102, 244
+     - 111, 170, 239
      - 2468, 23389 to 23453, 2739
    * - ``test_latency_urgent_io`` and its two seeds
      - clusters, AXI ports, engine
-     - 97, 430, 244
+     - 98, 158, 239
      - 2318, 2318 to 2382, 2589
    * - ``test_latency_best_effort`` and its two seeds
      - clusters, best-effort AXI ports, engine
-     - 113, 96, 270
+     - 135, 162, 265
      - 884, 11117 to 11181, 1123
    * - ``test_latency_stress`` and its three seeds
      - clusters, AXI ports
-     - 97, 106
+     - 135, 171
      - 884, 9161 to 9225
    * - ``test_latency_writeback_storm`` and its two seeds
      - clusters, AXI ports
-     - 99, 60
+     - 105, 126
      - 665, 9161 to 9225
    * - ``test_mem_random`` and its two seeds
      - clusters, AXI ports
-     - 138, 167 (before)
-     - 3094, 13573 to 13637 (before)
+     - 119, 167
+     - 2468, 9197 to 9261
    * - ``test_dr11_table_swap``
      - clusters across the swap
      - 100
