@@ -790,8 +790,8 @@ because each of the three predecessors still counts its own lookup and a
 DRAM read. The rest comes from counting, in every wait on its own, every use
 of every older transaction of the class.
 
-The two recent changes help less than they could, because the terms still
-count per resource and per wait.
+The age order and line passing help less than they could, because the
+terms still count per resource and per wait.
 
 * The time-critical-then-oldest order means that a transaction admitted
   after ours never gets ahead of it, and that each use of an older
