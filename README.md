@@ -40,57 +40,67 @@ units.
 - Four cluster ports with credits, write-back line buffers and write-back
   crossings resolved at the snoop answer. A crossing answered in the snoop
   contract's last cycle is in time, and one answered late keeps its
-  write-back, so the line is never lost.
+  write-back, so the line is never lost. Only a write-back still waiting in
+  its port is superseded by an invalidating snoop. An admitted one keeps its
+  place on the chain and writes nothing of its own, because the crossing
+  snoop has already taken its data.
 - Every cluster request class: ReadShared, ReadUnique, CleanUnique (with the
   lost-copy case), MakeUnique, WriteBackFull, WriteCleanFull, Evict and the
-  clean operations, including clean to physical storage, which answers after
-  every older DRAM write has its response.
+  clean operations, including clean to physical storage. CompAck is taken
+  from the pins with a contract of 2 cycles (`COMPACK_TIMEOUT`).
 - Four AXI4 IO ports that take every AXI4 burst (INCR of 1 to 256 beats,
   WRAP of 2 to 16, FIXED, sizes of 1 to 16 bytes, any start address). A
   burst is split into line pieces, one tracker transaction each, with write
   beats merged by their strobes. 16 outstanding bursts per port, per-ID
   order, one B per write burst and each R beat with its own piece's
-  response. Every outstanding read burst is split side by side and pieces
-  are offered in the order they became ready, so a long burst streams while
-  bursts of other IDs keep moving. A burst that breaks the AXI4 rules gets
-  SLVERR and changes nothing.
+  response. A burst that breaks the AXI4 rules gets SLVERR and changes
+  nothing.
 - The maintenance engine (requester 8): clean to PoC, clean to physical
   storage, clean and invalidate, and invalidate over a line range, and SLC
   clean or clean and invalidate by region or by partition through an SLC tag
   walk in free lookup cycles, with abort, refused starts, counters, an error
-  log and a completion interrupt. With no slot of its own it runs in
-  reclaimed slots only.
+  log and a completion interrupt.
 - TDMA admission with active and shadow tables, swaps at frame boundaries
   and round-robin reclamation of idle slots, and the region table with host
-  masks, shareable and private regions, classes and SLC way masks. The
-  region of every requester's head is looked up before eligibility, a
+  masks, shareable and private regions, classes and SLC way masks. A
   time-critical request is admitted only into a reserved tracker entry of
-  its own requester, `TC_ENTRIES` limits each cluster to 1 or 2
-  time-critical transactions at once, and `REGION_BUSY` tells software when
-  a region may be rewritten.
-- The 16-entry tracker with same-line chains, the shared lookup pipeline,
-  back-invalidation, the snoop engine with contract timers and quarantine,
-  and the SLC with way pinning and locked ways. Every shared resource after
-  admission (port buffer read, lookup, snoop round issue, SLC data port,
-  write-queue port, DRAM read address, and each requester's response and
-  data channels) uses one urgent-first arbiter: time-critical work,
-  back-invalidations and SLC victim reads go first, and best-effort work
-  gets a turn after 8 urgent grants.
-- The memory port: a write queue of 64 whole lines on one write ID, sized
-  from the slot budget so that it never refuses a line while DRAM keeps its
-  rules (at most 50 lines are derived, and assertions check the room, the
-  occupancy and the two lines per transaction in every test), partial
-  IO writes merged into their line inside the tracker entry, reads of a
-  queued or victim line answered whole from the queue on a path of their
-  own (no read ever waits for a DRAM write), persist tokens for clean to
-  physical storage with the error of an older failed write, and
-  time-critical reads first at the DRAM read address.
+  its own requester, and `TC_ENTRIES` (reset 1, 2 programmable) limits each
+  cluster's time-critical transactions in flight.
+- The 16-entry tracker with same-line chains. An entry hands its line to
+  the next one on the chain at its last response beat and CompAck, and its
+  SLC writes of the line follow in chain order with the way pinned. At the
+  hand-over the entry passes the newest value of the line to its successor
+  over the port buffer bus, so along a chain only the first entry that needs
+  the line's data reads it from the SLC or DRAM, and a DRAM read error is
+  passed on as a poisoned line. Data from the successor's own snoop round
+  always replaces a passed line.
+- The shared lookup pipeline on two-port filter and SLC tag arrays (one
+  port reads, the other writes the set back), which takes one lookup every
+  cycle. Back-invalidation, the snoop engine with contract timers and
+  quarantine, and the SLC with way pinning and locked ways.
+- Every shared resource after admission (port buffer read, lookup, snoop
+  round issue, SLC data port, write-queue port, DRAM read address, and each
+  requester's response and data channels) grants time-critical work first
+  and, within a class, the oldest admission first, through an age matrix
+  over the 16 entries, with a best-effort grant after at most 8
+  time-critical grants in a row. A back-invalidation takes the class and
+  age of the oldest transaction waiting behind it, and every SLC victim read
+  is time-critical.
+- The memory port: a write queue of 64 whole lines whose data sits in two
+  banks of two-port SRAM, with registers for tags and control only and a
+  two-line W buffer that keeps W beats back to back. It never refuses a line
+  under the slot budget (assertions check the room, the occupancy and the
+  two lines per transaction in every test). Reads of a queued or victim line
+  are answered from the queue. The copy of a clean to physical storage goes
+  out on a second write ID, dropping older unsent writes of its line and
+  waiting only for those already at DRAM, so its wait `Wp` is 150 cycles.
 - Per-requester latency monitors (`MAX_LATENCY`, `BOUND`, `OVER_COUNT`,
-  bound-violation interrupt), event counters (filter hits, snoops sent,
-  back-invalidations, reclaimed and idle slots) and logs of snoop timeouts,
-  CompAck timeouts and DRAM errors. Every latency term (S, H, Hm, B, and
-  S + Wp for a clean to physical storage) is asserted per tracker entry in
-  every test with the figure of the entry's class, waits included.
+  bound-violation interrupt) that saturate at 65535 cycles, event counters
+  and logs of snoop timeouts, CompAck timeouts and DRAM errors. Every
+  latency term is asserted per tracker entry in every test with the figure
+  of the entry's class, waits included, except for a transaction that saw a
+  contract broken (a late snoop, a DRAM error or a DRAM read over its
+  40-cycle limit).
 - The APB register block and the pool build.
 
 ## Running the checks
@@ -127,28 +137,30 @@ with the plain `make mutants`.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Cluster latency bound under the reset table, derived | at most 384 cycles | 846 cycles (835 for a read), target missed | `doc/latency.rst`, checked term by term in `make test` |
-| Cluster latency, directed worst case under the reset table, every read of the line from DRAM at 40 cycles | within the derived bound (835 for a read) | 288 cycles | `make test` (`test_latency_worst_case`) |
-| Every requester in the random latency tests, AXI ports at 16 outstanding, three seeds each | within its own bound | clusters at most 163 cycles (bounds 846 to 1914), AXI ports at most 167 (bounds 1658 to 9400), engine at most 288 (bounds 1055 to 2131), pool ports at most 161 (bounds 8581 and 8645) | `make test` (`test_latency_random`, `_io`, `_urgent_io`, `_best_effort`, `_stress`, `test_mixed_random`, `test_mem_random`, `test_pool_random` and their seeds) |
-| Write-back storm at the slot budget (dirty SLC victims and dirty back-invalidations, DRAM B at the limit, AXI ports writing lines that find no SLC way), three seeds | every requester within its bound | clusters at most 120 cycles (bound 675), AXI ports at most 126 (bounds 4025 and 4089) | `make test` (`test_latency_writeback_storm` and its seeds) |
-| Best-effort turn of the tracker's arbiter at the top level | reached, the waiting read within its bound | reached 3 times, the read takes 69 cycles against 51 alone (bound 5813 with `SNOOP_TIMEOUT` at 250) | `make test` (`test_latency_best_effort_turn`), `make coverage` |
-| AXI port 0, directed worst case | within its bound of 1025 | 319 cycles | `make test` (`test_latency_worst_case_axi`) |
-| Maintenance engine, one-line commands | within its bound of 1055 | 274 cycles | `make test` (`test_maint_latency`) |
+| Cluster latency bound under the reset table (`TC_ENTRIES` 1), derived | at most 384 cycles | 884 cycles (878 for a read), target missed; 1370 at `TC_ENTRIES` 2; 384 with every arbitration wait at zero | `doc/latency.rst`, checked term by term in `make test` |
+| Cluster latency, directed worst case under the reset table, `TC_ENTRIES` 2 | within the derived bound | 231 cycles (bound 1359) | `make test` (`test_latency_worst_case`) |
+| Chain worst case: three predecessors with snoop rounds on the contract's edge, an engine clean and a back-invalidation ahead, line passing | one DRAM read of the line, within the bound | one DRAM read at 40 cycles, 231 cycles (the test's own bound 975) | `make test` (`test_latency_worst_case_chain` and its seed) |
+| Every requester in the random latency tests, AXI ports at 16 outstanding, three seeds each | within its own bound | clusters at most 135 cycles (bounds 665 to 2468), AXI ports at most 171 (bounds 2318 to 23453), engine at most 265 (bounds 1123 to 2739), pool ports at most 165 (bounds 10384 and 10448) | `make test` (`test_latency_random`, `_io`, `_urgent_io`, `_best_effort`, `_stress`, `test_mixed_random`, `test_mem_random`, `test_pool_random` and their seeds) |
+| Write-back storm at the slot budget, three seeds | every requester within its bound | clusters at most 105 cycles (bound 665), AXI ports at most 126 (bounds 9161 and 9225) | `make test` (`test_latency_writeback_storm` and its seeds) |
+| One cluster breaking its snoop contract on every snoop, then its CompAck contract, beside random traffic, three seeds | every other requester within its bound | within every bound (clusters 675, AXI ports 4129 and 4193 by the test's own derivation, which the testbench's bound code places at 11117 and 11181) | `make test` (`test_contract_breaker` and its seeds) |
+| Best-effort turn of the tracker's arbiter at the top level | reached, the waiting read within its bound | the read takes 51 cycles alone and at most 62 beside eleven held back-invalidations (bound 13883 with `SNOOP_TIMEOUT` at 250) | `make test` (`test_latency_best_effort_turn`) |
+| AXI port 0, directed worst case | within its bound | 243 cycles (bound 1166) | `make test` (`test_latency_worst_case_axi`) |
+| Maintenance engine, one-line commands | within its bound | 275 cycles (bound 1123) | `make test` (`test_maint_latency`) |
 | AXI bursts of 1 to 64 pieces beside up to 3 others | within the per-burst bound T(N) | every burst within it | `make test` (`test_axi_burst_bound`, `test_axi_pool_burst_bound`) |
-| Idle slots carrying best-effort work, hn build | at least 90% | 317 of 318 | `make test` (`test_reclamation`) |
-| Idle slots carrying best-effort work, pool build | at least 90% | at least 95.3% | `make test` (`test_pool_reclamation`) |
-| Memory write queue under one read and two writes per slot | never refuses a line, at most the derived 50 lines | at most 11 lines in the memory unit testbench's queue of 16, at most 7 lines in the design's queue of 64 at the top level, and the room and occupancy assertions never fired | `make test` (`memory_throughput`, `test_wq_budget_occupancy`, every test) |
-| Pool port holding its own and all seven pool tracker entries | reached | DRAM reads of all eight entries outstanding in one cycle | `make test` (`test_axi_pool_eight_entries`) |
-| Admission against an independent model of the schedule (owner first, round robin of reclaimed slots, entries by class, `TC_ENTRIES`, swaps and region class changes in mid-run, `REGION_BUSY`), both builds | no difference | none, three seeds each | `make test` (`test_adm_slots*`, `test_adm_round_robin*`, `test_adm_pool_slots*`, `test_adm_edges`, `test_adm_busy_errors`) |
-| Counters from a start near their top | saturate, reads never half updated | every monitor, event and maintenance counter saturates and clears as specified | `make test` (`test_adm_saturation`, `test_adm_pool_saturation`) |
-| Regression | all pass | 178 of 178 pass, no listed known issue | `make test` |
-| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | 99.6% of lines, 99.4% of branches, every unit at least 93.1%, 63 of 63 cover points | `make coverage` |
-| Protocol models | no error, each within five minutes | the message model 4.09 million states in 50 s, the pipeline model 0.88 million in 20 s, on 8 cores while synthesis ran | `make model` |
-| Formal proofs | all proved | 9 tasks pass: 5 unbounded proofs and 4 cover tasks | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 73 rows: 67 killed, 4 proved equivalent, 2 waived | `make mutants` |
-| Synthesis of hn at full size, 64 MHz | no negative setup slack at the slow and fast corners | 915,160 cells and 30 macros (19.1 mm²), setup slack +0.937 ns slow, +4.278 ns fast | `make synth` |
-| Synthesis of pool at full size, 64 MHz | no negative setup slack at the slow and fast corners | 838,548 cells and 21 macros (17.9 mm²), setup slack +0.775 ns slow, +4.204 ns fast | `make synth` |
-| Layout of hn at the layout sizes, run on the design before the 64-line write queue | routed, timing met at both corners, no DRC | floorplan, placement and clock tree done (954,605 instances, 57% of a 5.6 by 4.8 mm die, setup +0.002 ns slow and hold +0.137 / +0.100 ns after the clock tree, by placement estimate); global route fails with congestion (28% of the die over capacity); no detailed route, final timing or GDS | `make pnr` (`pnr-cts`, `pnr-grt`) |
+| Idle slots carrying best-effort work, hn build | at least 90% | 318 of 318 | `make test` (`test_reclamation`) |
+| Idle slots carrying best-effort work, pool build | at least 90% | 342 of 342 | `make test` (`test_pool_reclamation`) |
+| Memory write queue under one read and two writes per slot | never refuses a line, at most the derived 50 lines | at most 7 lines at the top level, and the room and occupancy assertions never fired | `make test` (`memory_throughput`, `test_wq_budget_occupancy`, every test) |
+| Pool port holding its own and all seven pool tracker entries | reached | DRAM reads of all eight entries outstanding in one cycle, with the DRAM model at 80-cycle reads (at 40 cycles six, because one piece is admitted per slot and chained pieces now take their line from the entry ahead) | `make test` (`test_axi_pool_eight_entries`) |
+| Admission against an independent model of the schedule, both builds | no difference | none, three seeds each | `make test` (`test_adm_slots*`, `test_adm_round_robin*`, `test_adm_pool_slots*`, `test_adm_edges`, `test_adm_busy_errors`) |
+| Counters and the latency count from a start near their top | saturate, reads never half updated | every counter saturates and clears as specified, and a 65,636-cycle read is kept as 65535 and counted over its bound | `make test` (`test_adm_saturation`, `test_adm_pool_saturation`, `test_max_latency_top`) |
+| Regression | all pass | REGRESSION_FIGURE | `make test` |
+| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | COVERAGE_FIGURE | `make coverage` |
+| Protocol models | no error, each within five minutes | the message model 4.53 million states, no error, every cover hit, in 44 minutes on 2 threads of a loaded machine (10 minutes of CPU), so over the limit as run; the pipeline model not rerun since its last run of 0.88 million states in 20 s | `make model` |
+| Formal proofs | all proved | FORMAL_FIGURE | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANT_FIGURE | `make mutants` |
+| Size by unit, both builds at full size, on the design before the write queue moved into SRAM | reported | hn: SLC data 24.5% of the area, memory port 18.5% (37,224 registers, now mostly in SRAM), IO ports 14.9%, tracker entries 14.3%, cluster ports 6.6%; pool: IO ports 32.6% | `make synth` (`build/synth/units.md`, `syn/README.rst`) |
+| Synthesis of hn and pool at full size, 64 MHz, on the design before this version's changes | no negative setup slack at the slow and fast corners | hn 915,160 cells, +0.937 ns slow, +4.278 ns fast; pool 838,548 cells, +0.775 ns slow, +4.204 ns fast; not rerun on this version | `make synth` |
+| Layout of hn at the layout sizes, on the design before the 64-line write queue | routed, timing met at both corners, no DRC | global route fails with congestion (28% of the die over capacity); no detailed route, final timing or GDS | `make pnr` (`pnr-cts`, `pnr-grt`) |
 
 The latency figures are maxima of runs, well below their bounds. The
 bounds come from the derivation in `doc/latency.rst`, which counts every
@@ -159,62 +171,73 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
 
 - The latency target is missed. The requirement for a cluster under the
   reset table is at most 384 cycles, and the bound derived in
-  `doc/latency.rst` is 846 cycles (835 for a read). The write queue no
-  longer puts a room wait on the hold paths. What remains is the contention
-  of up to 12 urgent entries at the shared resources and a lookup and a
-  DRAM read inside the hold of every predecessor on the chain. With every
-  arbitration wait at zero the same chain still gives 432 cycles, so 384
-  needs a successor to take the line from its predecessor's entry without a
-  DRAM read of its own, or fewer transactions counted ahead of a
-  time-critical one. `doc/latency.rst` (Missed target) lists the cuts with
-  estimates. The directed worst case reaches 288 cycles, because it lines
-  up at most two releases in one cycle, so the lookup and round-issue waits
-  stay far from their figures.
+  `doc/latency.rst` is 884 cycles (878 for a read). With every arbitration
+  wait at zero the same formula gives exactly 384, so the whole gap is in
+  the waits at the shared resources. The arbiters now grant time-critical
+  work first and the oldest admission first, but the term checks still
+  count every wait on its own, and under that count an older transaction
+  can come back at each resource, which raised the per-resource waits. A
+  bound that counts each older transaction once over the whole latency,
+  holds without a DRAM read in every predecessor's hold (a successor now
+  takes the passed line), and lookups run ahead are the remaining steps.
+  None of the three is built.
+- Lookups do not run ahead on a chain yet. Write-queue writes of a line,
+  the drop of an unused SLC way and the filter rewrite still hold the line
+  until they are done. A MakeUnique or MakeInvalid whose round dropped its
+  data, a partial write into an SLC hit without a whole line, and a
+  back-invalidation pass nothing, so the entry behind reads the SLC or DRAM.
+  The extended protocol models (lookups ahead, line passing) ran past five
+  minutes and are not in `model/`. Their run found that a write-back
+  admitted behind a back-invalidation must write the line passed to it, not
+  its buffered copy. The built design writes nothing for such a write-back,
+  which is safe, but no directed test of that case exists.
+- On a cluster's data channel a best-effort line of an older entry can go
+  out before a time-critical line that became ready in the same cycle
+  (`test_urgent_first_cluster`, listed as a known issue). On an AXI port the
+  same case is served in order.
 - The bounds of the other requesters hold only while every cluster keeps
   its snoop contract. After a late snoop answer one transaction can put up
-  to four lines into the write queue (design review RV4-4), and the queue's
-  size does not count queue slots kept for a waiting return, which rests on
-  simulation (RV4-2). The write queue's data is 32,768 registers, because a
-  queue behind single-port SRAM would not drain one line every 4 cycles.
-  No top-level traffic brings the queue near its derived 50 lines (the
-  directed test reaches 7).
-- The bounds are loose, and measured maxima are far below them. With retire
-  allowances of 1197 cycles for a cluster and 1059 for an AXI port, the
-  pin-side start of a busy requester's transaction is often unknown, so the
-  random tests check those through `MAX_LATENCY` and the per-entry term
-  checks rather than at the pins. The best-effort turn is reached at the
-  top level only with `SNOOP_TIMEOUT` raised to 250, and no top-level test
-  shows the urgent-first order on a response channel (only `reply_unit`).
-- `test_victim_buffer_full` fills the victim buffer only with DRAM write
-  responses later than the contract allows, so it checks data and progress
-  and not latency. A DRAM read that has lost its line to a newer write has
-  its data dropped. That argument is reasoned, not proved.
-- Time-critical AXI pieces and time-critical maintenance line operations
-  run one at a time, in the requester's single reserved entry. A pool port
-  carries at most four reads at once, and reaches its eighth tracker entry
-  only while same-line chains hold its first pieces.
-- The SLC walk of the maintenance engine reads at most one tag set every
-  three cycles, so a walk of the full-size SLC takes at least 768 cycles.
-  `MAX_LATENCY` is not tested near its top. The counter saturation tests
-  set the counter flops from the hierarchy before driving real events.
+  to four lines into the write queue, and neither stopping the late
+  cluster's admissions nor a larger queue bounds that (`doc/latency.rst`,
+  Broken contracts). `test_contract_breaker` shows the bounds holding under
+  its traffic, which does not reach the queue-filling case. A withheld
+  CompAck costs the others nothing.
 - A write-back crossing answered in time can still time out when the
   cluster's own snoop data is on its data channel or the port is replaying
   another crossing. The requester then gets an error, and no data is lost.
-- hn is about 915,000 cells, nearly all of them registers and multiplexers
-  in the ports, the tracker entries' line buffers and the memory port, and
-  it stays near that size at the layout sizes. The 64-line write queue added
-  about 120,000 cells. `make pnr` fails at global route from congestion
-  (28% of the die over capacity, run before the 64-line queue), and the
-  setup margin after the clock tree is +0.002 ns in the memory port's read
-  data path and +0.019 ns of recovery at the cluster ports' reset pins.
-  Moving the line buffers into SRAM or narrowing their multiplexers is the
-  likely fix. Detailed route, the GDS, the netlist simulation from X and
-  the equivalence check of the routed netlist have not been reached, the
-  pool build is not laid out, and `make pnr` is not run in CI.
+- The snoop round keeps its port and engine registers, so a round is still
+  the contract plus 8 cycles, and snoop data goes to the requester after the
+  whole line. Removing a stage did not fit the clock in a synthesis of the
+  cluster port and the snoop engine.
+- The write queue's room of 64 lines rests on simulation. Returns held for
+  a waiting read are not counted in its size, and a line waiting behind a
+  persist write for its B stays in the queue for up to `Wp`. No top-level
+  traffic brings the queue near its derived 50 lines (the directed test
+  reaches 7). The queue's 32 two-port macros are each only half used.
+- `make synth`, `make pnr` and static timing were not run on this version.
+  The figures above are from the design before it, and the per-unit table
+  was measured before the write queue moved into SRAM. The new arbiters
+  compare ages over 16 entries (32 at the SLC data port), and the two-port
+  lookup arrays add a compare on the read enable path; none of this is
+  timed. `pnr/macros.tcl` still places the old number of tag and filter
+  macros. `make pnr` failed at global route from congestion on the design
+  before the 64-line queue, and the tracker entries (two lines each), the
+  IO ports and the cluster ports still hold their line data in registers.
+- The pool top ties the core's cluster-side bundle (`cluster_i`) to zero,
+  because the tracker in the shared core has its snoop-round ports in both
+  builds, and both tops still pass their AXI, DRAM and APB ports into the
+  core one by one.
+- `test_axi_pool_eight_entries` reaches DRAM reads from all eight entries
+  of a pool port only with DRAM reads at 80 cycles, twice the specification's
+  limit. Time-critical AXI pieces and time-critical maintenance line
+  operations run one at a time, in the requester's single reserved entry.
+- The SLC walk of the maintenance engine reads at most one tag set every
+  three cycles, so a walk of the full-size SLC takes at least 768 cycles.
+  The scheduler's side of the saturating latency (a head that waits 65,536
+  cycles before admission) is not exercised by any test.
+- The DRAM read limit mark that excuses a transaction from its term checks
+  exists only in simulation builds with assertions on.
 - The lookup pipeline's unit test model and `test_tc_admission`,
   `test_schedule_status` and `test_best_effort_pool` were written by the
   designers of those units. The admission model of `test_adm_slots*` checks
   the same rules independently.
-- The two tops still repeat the pass-through of their AXI, DRAM and APB
-  ports into the shared core, and the core carries the cluster-side ports
-  in the pool build too, tied off there.
