@@ -7,7 +7,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 16
+cover: depth 12
 
 [engines]
 prove: abc --keep-going pdr

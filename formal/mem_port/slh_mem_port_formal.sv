@@ -1,11 +1,10 @@
 // Proof wrapper of the memory port
 //
 // The tracker, the victim buffer and DRAM are free inputs, held only to what
-// each promises: a read goes to an entry whose last read has returned, one
-// clean to physical storage is open at a time, DRAM answers only bursts it was
-// sent, four beats each, and B comes only after the AW and the last W beat of
-// its write. Lines are narrowed to LineBits bits, and every write carries its
-// queue sequence number in its data so that order can be checked beat by beat.
+// each promises. Every write carries a tag in its data (its queue slot and a
+// count of the writes that slot has taken), so each W burst names the write
+// it carries, and a small reference queue follows each write from its push
+// to its B. Lines are narrowed to LineBits bits.
 module slh_mem_port_formal
   import slh_pkg::*;
 #(
@@ -36,6 +35,7 @@ module slh_mem_port_formal
     input logic                                dram_aw_ready_i,
     input logic                                dram_w_ready_i,
     input logic                                dram_b_valid_i,
+    input logic                                dram_b_id_i,
     input axi_resp_e                           dram_b_resp_i,
     input logic                                dram_ar_ready_i,
     input logic                                dram_r_valid_i,
@@ -44,10 +44,20 @@ module slh_mem_port_formal
     input logic                                dram_r_last_i
 );
 
-  localparam int unsigned SeqWidth = $clog2(WriteDepth) + 2;
+  localparam int unsigned SlotBits = $clog2(WriteDepth);
+  localparam int unsigned GenBits = 2;
+  localparam int unsigned TagBits = GenBits + SlotBits;
   localparam int unsigned EntryBits = $clog2(UsedEntries);
+  localparam int unsigned NumWriteIds = 2;
 
-  typedef logic [SeqWidth-1:0] seq_t;
+  // AW runs at most two lines ahead of the W burst that starts next
+  localparam int unsigned AwAhead = 2;
+
+  typedef logic [SlotBits-1:0] slot_t;
+  typedef logic [GenBits-1:0] gen_t;
+  typedef logic [TagBits-1:0] tag_t;
+  typedef logic [LineBits-1:0] narrow_line_t;
+  typedef logic [WriteDepth-1:0] slot_mask_t;
 
   // Reset in the first cycle only. The proof script simulates that cycle and
   // starts the proof from the state it leaves.
@@ -57,43 +67,59 @@ module slh_mem_port_formal
     rst_n <= 1'b1;
   end
 
-  // Write sequence numbers: pushes, AWs, completed W bursts and Bs so far
-  seq_t                         push_q;
-  seq_t                         aw_q;
-  seq_t                         w_q;
-  seq_t                         b_q;
+  // Reference queue. A write is live from its push to its B, or until it is
+  // dropped. Slots are numbered in push order, the tracker's line first.
+  slot_mask_t                                   live_q;
+  slot_mask_t                                   lane_q;
+  slot_mask_t                                   promoted_q;
+  slot_mask_t                                   droppable_q;
+  slot_mask_t                                   sent_q;
+  slot_mask_t                                   done_q;
+  slot_mask_t                                   id_q;
+  narrow_line_t [WriteDepth-1:0]                line_q;
+  gen_t         [WriteDepth-1:0]                gen_q;
+  logic         [WriteDepth-1:0][WriteDepth-1:0] older_q;
+  slot_t                                        tail_q;
 
   // Inputs to the port
-  logic                         wr_ready;
-  logic                         victim_ready;
-  mem_read_t                    rd;
-  mem_write_t                   wr;
-  mem_write_t                   victim;
-  line_addr_t [VictimDepth+1:0] victim_line;
-  dram_b_t                      dram_b;
-  dram_r_t                      dram_r;
-  logic                         push_wr;
+  logic                                         wr_ready;
+  logic                                         victim_ready;
+  mem_read_t                                    rd;
+  mem_write_t                                   wr;
+  mem_write_t                                   victim;
+  line_addr_t   [ VictimDepth+1:0]              victim_line;
+  dram_b_t                                      dram_b;
+  dram_r_t                                      dram_r;
 
-  // A token is a persist with no strobes and takes no sequence number
-  function automatic mem_write_t make_write(logic [LineBits-1:0] line, logic persist, logic token,
-                                            seq_t seq);
+  // A token is a persist with no strobes and takes no slot
+  function automatic mem_write_t make_write(narrow_line_t line, logic persist, logic token,
+                                            tag_t tag);
     mem_write_t write;
     write = '0;
     write.kind = persist ? MemWritePersist : MemWriteNoAlloc;
     write.line = line_addr_t'(line);
     write.strb = token ? '0 : '1;
     for (int b = 0; b < BeatsPerLine; b++) begin
-      write.data[BeatWidth*b+:8] = {seq, 2'(b)};
+      write.data[BeatWidth*b+:8] = 8'({tag, 2'(b)});
     end
     return write;
   endfunction
 
-  logic wr_taken;
-  logic wr_is_token;
+  logic  wr_taken;
+  logic  wr_is_token;
+  logic  push_wr;
+  logic  push_victim;
+  slot_t victim_slot;
+  tag_t  wr_tag;
+  tag_t  victim_tag;
 
   assign wr_is_token = wr_persist_i && wr_token_i;
   assign wr_taken = wr_valid_i && wr_ready;
   assign push_wr = wr_taken && !wr_is_token;
+  assign push_victim = victim_valid_i && victim_ready;
+  assign victim_slot = tail_q + slot_t'(push_wr);
+  assign wr_tag = {gen_q[tail_q] + gen_t'(1), tail_q};
+  assign victim_tag = {gen_q[victim_slot] + gen_t'(1), victim_slot};
 
   always_comb begin
     rd = '{
@@ -101,13 +127,13 @@ module slh_mem_port_formal
         line: line_addr_t'(rd_line_i),
         time_critical: rd_urgent_i
     };
-    wr = make_write(wr_line_i, wr_persist_i, wr_token_i, push_q);
-    victim = make_write(victim_write_line_i, 1'b0, 1'b0, push_q + seq_t'(push_wr));
+    wr = make_write(wr_line_i, wr_persist_i, wr_token_i, wr_tag);
+    victim = make_write(victim_write_line_i, 1'b0, 1'b0, victim_tag);
     for (int v = 0; v < VictimDepth + 2; v++) begin
       victim_line[v] = line_addr_t'(buffer_line_i[v]);
     end
-    dram_b = '{id: DramWriteId, resp: dram_b_resp_i};
-    dram_r = '{id: 4'(dram_r_id_i), data: '0, resp: dram_r_resp_i, last: dram_r_last_i};
+    dram_b = '{id: dram_b_id_i ? DramPersistId : DramWriteId, resp: dram_b_resp_i};
+    dram_r = '{id: DramIdWidth'(dram_r_id_i), data: '0, resp: dram_r_resp_i, last: dram_r_last_i};
   end
 
   // Port
@@ -186,58 +212,233 @@ module slh_mem_port_formal
       .read_error_resp_o  ()
   );
 
-  // Reference write queue, indexed by sequence number
-  logic        [WriteDepth-1:0][LineBits-1:0] ref_line_q;
-  beat_index_t                                w_beat_q;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+  logic ar_fire;
+  logic r_fire;
 
-  logic                                       aw_fire;
-  logic                                       w_fire;
-  logic                                       b_fire;
-  logic                                       ar_fire;
-  logic                                       r_fire;
-  logic                                       push_victim;
-
-  assign push_victim = victim_valid_i && victim_ready;
   assign aw_fire = dram_aw_valid && dram_aw_ready_i;
   assign w_fire = dram_w_valid && dram_w_ready_i;
   assign b_fire = dram_b_valid_i && dram_b_ready;
   assign ar_fire = dram_ar_valid && dram_ar_ready_i;
   assign r_fire = dram_r_valid_i && dram_r_ready;
 
-  function automatic logic queued(seq_t seq, seq_t head, seq_t tail);
-    return seq_t'(seq - head) < seq_t'(tail - head);
-  endfunction
+  // AWs whose W burst has not started, in AW order
+  narrow_line_t [AwAhead-1:0] aw_line_q;
+  logic         [AwAhead-1:0] aw_id_q;
+  logic                       aw_head_q;
+  logic         [        1:0] aw_count_q;
+  narrow_line_t               aw_line;
+  logic                       aw_id;
 
-  function automatic int unsigned slot(seq_t seq);
-    return 32'(seq) % WriteDepth;
-  endfunction
+  assign aw_line = dram_aw.addr[LineOffsetWidth+:LineBits];
+  assign aw_id   = dram_aw.id == DramPersistId;
 
-  // Reads: busy from the tracker's request to its fourth data beat, at DRAM
-  // from the AR to the last R beat. A read also remembers the youngest write
-  // of its line that was queued when it arrived, until that write's B.
-  logic [UsedEntries-1:0]               rd_busy_q;
-  logic [UsedEntries-1:0][         2:0] rd_beats_q;
-  logic [UsedEntries-1:0][LineBits-1:0] rd_line_q;
-  logic [UsedEntries-1:0]               at_dram_q;
-  logic [UsedEntries-1:0][         2:0] r_beats_q;
-  logic [UsedEntries-1:0]               guarded_q;
-  seq_t [UsedEntries-1:0]               guard_q;
-  logic [UsedEntries-1:0]               waited_q;
-  logic [UsedEntries-1:0]               arrived_hit_q;
+  // The W burst in progress. Its first beat names the write and takes the
+  // oldest AW waiting.
+  beat_index_t  w_beat_q;
+  tag_t         w_tag_q;
+  logic         w_first;
+  tag_t         w_tag;
+  slot_t        w_slot;
+  logic         pair;
+  narrow_line_t w_line;
+  logic         w_id;
 
-  logic                                 guard_hit;
-  seq_t                                 guard_seq;
+  assign w_first = dram_w_valid && (w_beat_q == '0);
+  assign w_tag = dram_w.data[2+:TagBits];
+  assign w_slot = w_tag[SlotBits-1:0];
+  assign pair = w_fire && (w_beat_q == '0);
+  assign w_line = aw_line_q[aw_head_q];
+  assign w_id = aw_id_q[aw_head_q];
+
+  // Writes at DRAM per write ID, in AW order, so a B names its write
+  slot_t [NumWriteIds-1:0][WriteDepth-1:0] b_slot_q;
+  slot_t [NumWriteIds-1:0]                 b_head_q;
+  logic  [NumWriteIds-1:0][  SlotBits:0]   b_count_q;
+  slot_t                                   b_slot;
+  logic                                    b_error;
+  slot_mask_t                              b_mask;
+
+  assign b_slot  = b_slot_q[dram_b_id_i][b_head_q[dram_b_id_i]];
+  assign b_error = dram_b_resp_i != AxiRespOkay;
+  assign b_mask  = b_fire ? slot_mask_t'(1) << b_slot : '0;
+
+  // A write that a later persist write or token may have dropped is taken as
+  // dropped once a later write of its line starts its W burst, because a
+  // dropped write is never sent and a sent one goes first.
+  slot_mask_t kill;
+  slot_mask_t freed;
 
   always_comb begin
-    guard_hit = 1'b0;
-    guard_seq = '0;
+    kill = '0;
     for (int k = 0; k < WriteDepth; k++) begin
-      seq_t seq;
-      seq = b_q + seq_t'(k);
-      if (queued(seq, b_q, push_q) && (ref_line_q[slot(seq)] == rd_line_i)) begin
-        guard_hit = 1'b1;
-        guard_seq = seq;
+      if (pair && live_q[k] && !sent_q[k] && droppable_q[k] && (line_q[k] == line_q[w_slot]) &&
+          older_q[k][w_slot]) begin
+        kill[k] = 1'b1;
       end
+    end
+  end
+
+  assign freed = b_mask | kill;
+
+  // Youngest live write of a line, not freed in this cycle
+  function automatic logic [SlotBits:0] youngest(slot_mask_t live, narrow_line_t [WriteDepth-1:0] lines,
+                                                 logic [WriteDepth-1:0][WriteDepth-1:0] older,
+                                                 narrow_line_t line);
+    logic [SlotBits:0] pick;
+    pick = '0;
+    for (int k = 0; k < WriteDepth; k++) begin
+      logic newest;
+      newest = live[k] && (lines[k] == line);
+      for (int j = 0; j < WriteDepth; j++) begin
+        if (live[j] && (lines[j] == line) && older[k][j]) begin
+          newest = 1'b0;
+        end
+      end
+      if (newest) begin
+        pick = {1'b1, slot_t'(k)};
+      end
+    end
+    return pick;
+  endfunction
+
+  // The open clean to physical storage and the write whose B it waits for
+  logic                    persist_open_q;
+  logic                    persist_token_q;
+  narrow_line_t            persist_line_q;
+  logic                    persist_wait_q;
+  slot_t                   persist_slot_q;
+  logic                    persist_error_q;
+  logic                    persist_push;
+  logic [SlotBits:0]       token_target;
+
+  assign persist_push = wr_taken && wr_persist_i;
+  assign token_target = youngest(live_q & ~freed, line_q, older_q, wr_line_i);
+
+  // Reference queue updates
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      lane_q <= '0;
+      promoted_q <= '0;
+      droppable_q <= '0;
+      sent_q <= '0;
+      done_q <= '0;
+      id_q <= '0;
+      line_q <= '0;
+      gen_q <= '0;
+      older_q <= '0;
+      tail_q <= '0;
+      aw_line_q <= '0;
+      aw_id_q <= '0;
+      aw_head_q <= '0;
+      aw_count_q <= '0;
+      w_beat_q <= '0;
+      w_tag_q <= '0;
+      b_slot_q <= '0;
+      b_head_q <= '0;
+      b_count_q <= '0;
+    end else begin
+      live_q <= live_q & ~freed;
+
+      // A persist write may drop the older unsent writes of its line, and a
+      // token those older than the write it waits for, which it may promote
+      if (persist_push && !wr_is_token) begin
+        for (int k = 0; k < WriteDepth; k++) begin
+          if (live_q[k] && !sent_q[k] && !lane_q[k] && (line_q[k] == wr_line_i)) begin
+            droppable_q[k] <= 1'b1;
+          end
+        end
+      end
+      if (persist_push && wr_is_token && token_target[SlotBits]) begin
+        promoted_q[token_target[SlotBits-1:0]] <= 1'b1;
+        for (int k = 0; k < WriteDepth; k++) begin
+          if (live_q[k] && !sent_q[k] && !lane_q[k] && (line_q[k] == wr_line_i) &&
+              (slot_t'(k) != token_target[SlotBits-1:0])) begin
+            droppable_q[k] <= 1'b1;
+          end
+        end
+      end
+
+      // Pushes
+      if (push_wr) begin
+        live_q[tail_q] <= 1'b1;
+        lane_q[tail_q] <= wr_persist_i;
+        promoted_q[tail_q] <= 1'b0;
+        droppable_q[tail_q] <= 1'b0;
+        sent_q[tail_q] <= 1'b0;
+        done_q[tail_q] <= 1'b0;
+        line_q[tail_q] <= wr_line_i;
+        gen_q[tail_q] <= wr_tag[TagBits-1:SlotBits];
+        for (int j = 0; j < WriteDepth; j++) begin
+          older_q[j][tail_q] <= slot_t'(j) != tail_q;
+          older_q[tail_q][j] <= 1'b0;
+        end
+      end
+      if (push_victim) begin
+        live_q[victim_slot] <= 1'b1;
+        lane_q[victim_slot] <= 1'b0;
+        promoted_q[victim_slot] <= 1'b0;
+        droppable_q[victim_slot] <= 1'b0;
+        sent_q[victim_slot] <= 1'b0;
+        done_q[victim_slot] <= 1'b0;
+        line_q[victim_slot] <= victim_write_line_i;
+        gen_q[victim_slot] <= victim_tag[TagBits-1:SlotBits];
+        for (int j = 0; j < WriteDepth; j++) begin
+          older_q[j][victim_slot] <= slot_t'(j) != victim_slot;
+          older_q[victim_slot][j] <= 1'b0;
+        end
+      end
+      tail_q <= tail_q + slot_t'(push_wr) + slot_t'(push_victim);
+
+      // AW, W and B
+      if (w_fire) begin
+        w_beat_q <= w_beat_q + beat_index_t'(1);
+        if (w_beat_q == beat_index_t'(BeatsPerLine - 1)) begin
+          done_q[w_tag_q[SlotBits-1:0]] <= 1'b1;
+        end
+      end
+      if (pair) begin
+        w_tag_q <= w_tag;
+        sent_q[w_slot] <= 1'b1;
+        id_q[w_slot] <= w_id;
+        b_slot_q[w_id][b_head_q[w_id]+slot_t'(b_count_q[w_id])] <= w_slot;
+        aw_head_q <= !aw_head_q;
+      end
+      if (aw_fire) begin
+        aw_line_q[aw_head_q ^ aw_count_q[0]] <= aw_line;
+        aw_id_q[aw_head_q ^ aw_count_q[0]] <= aw_id;
+      end
+      aw_count_q <= aw_count_q + 2'(aw_fire) - 2'(pair);
+      for (int id = 0; id < NumWriteIds; id++) begin
+        b_count_q[id] <= b_count_q[id] + (SlotBits + 1)'(pair && (w_id == 1'(id))) -
+            (SlotBits + 1)'(b_fire && (dram_b_id_i == 1'(id)));
+        if (b_fire && (dram_b_id_i == 1'(id))) begin
+          b_head_q[id] <= b_head_q[id] + slot_t'(1);
+        end
+      end
+    end
+  end
+
+  // Reads: busy from the tracker's request to its fourth data beat, at DRAM
+  // from the AR to the last R beat. A read also remembers the writes of its
+  // line that were live when it arrived, until each has its B or is dropped.
+  logic       [UsedEntries-1:0]               rd_busy_q;
+  logic       [UsedEntries-1:0][         2:0] rd_beats_q;
+  logic       [UsedEntries-1:0][LineBits-1:0] rd_line_q;
+  logic       [UsedEntries-1:0]               at_dram_q;
+  logic       [UsedEntries-1:0][         2:0] r_beats_q;
+  slot_mask_t [UsedEntries-1:0]               guard_q;
+  logic       [UsedEntries-1:0]               waited_q;
+  logic       [UsedEntries-1:0]               arrived_hit_q;
+
+  slot_mask_t                                 guard_hit;
+
+  always_comb begin
+    for (int k = 0; k < WriteDepth; k++) begin
+      guard_hit[k] = live_q[k] && !freed[k] && (line_q[k] == rd_line_i);
     end
   end
 
@@ -252,39 +453,33 @@ module slh_mem_port_formal
     end
   end
 
+  // The offered victim is the head of the victim buffer, so its line is
+  // also in the path that holds back tracker writes of the line
+  logic victim_in_path;
+
+  always_comb begin
+    victim_in_path = 1'b0;
+    for (int v = 0; v < VictimDepth + 2; v++) begin
+      victim_in_path = victim_in_path ||
+          (buffer_line_valid_i[v] && (buffer_line_i[v] == victim_write_line_i));
+    end
+  end
+
   // Handshake history for the stability checks
-  logic                    aw_wait_q;
-  logic                    w_wait_q;
-  logic                    ar_wait_q;
-  dram_ax_t                aw_last_q;
-  axi_w_t                  w_last_q;
-  dram_ax_t                ar_last_q;
-
-  // The open clean to physical storage: the sequence number it waits up to,
-  // and whether a write it waits for failed on its line
-  logic                    persist_open_q;
-  logic                    persist_token_q;
-  seq_t                    persist_target_q;
-  logic     [LineBits-1:0] persist_line_q;
-  logic                    persist_error_q;
-  logic                    b_error;
-  logic     [LineBits-1:0] b_line;
-
-  assign b_error = dram_b_resp_i != AxiRespOkay;
-  assign b_line  = ref_line_q[slot(b_q)];
+  logic     aw_wait_q;
+  logic     w_wait_q;
+  logic     ar_wait_q;
+  dram_ax_t aw_last_q;
+  axi_w_t   w_last_q;
+  dram_ax_t ar_last_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
-      push_q <= '0;
-      aw_q <= '0;
-      w_q <= '0;
-      b_q <= '0;
-      w_beat_q <= '0;
       rd_busy_q <= '0;
       rd_beats_q <= '0;
       at_dram_q <= '0;
       r_beats_q <= '0;
-      guarded_q <= '0;
+      guard_q <= '0;
       waited_q <= '0;
       arrived_hit_q <= '0;
       aw_wait_q <= 1'b0;
@@ -292,49 +487,38 @@ module slh_mem_port_formal
       ar_wait_q <= 1'b0;
       persist_open_q <= 1'b0;
       persist_token_q <= 1'b0;
-      persist_target_q <= '0;
       persist_line_q <= '0;
+      persist_wait_q <= 1'b0;
+      persist_slot_q <= '0;
       persist_error_q <= 1'b0;
     end else begin
-      if (push_wr) begin
-        ref_line_q[slot(push_q)] <= wr_line_i;
-      end
-      if (push_victim) begin
-        ref_line_q[slot(push_q+seq_t'(push_wr))] <= victim_write_line_i;
-      end
-
-      if (b_fire && b_error && persist_open_q && (b_line == persist_line_q) &&
-          (persist_token_q || (b_q == persist_target_q - seq_t'(1)))) begin
-        persist_error_q <= 1'b1;
+      // A token fails on a B error of any write of its line while it waits,
+      // a persist write only on its own
+      if (persist_open_q && persist_wait_q && b_fire) begin
+        if (b_slot == persist_slot_q) begin
+          persist_wait_q <= 1'b0;
+        end
+        if (b_error && (line_q[b_slot] == persist_line_q) &&
+            (persist_token_q || (b_slot == persist_slot_q))) begin
+          persist_error_q <= 1'b1;
+        end
       end
       if (wr_done_valid) begin
         persist_open_q <= 1'b0;
       end
-      if (wr_taken && wr_persist_i) begin
-        persist_open_q   <= 1'b1;
-        persist_token_q  <= wr_is_token;
-        persist_target_q <= push_q + seq_t'(push_wr);
-        persist_line_q   <= wr_line_i;
-        persist_error_q  <= wr_is_token && b_fire && b_error && (b_line == wr_line_i);
-      end
-      push_q <= push_q + seq_t'(push_wr) + seq_t'(push_victim);
-      if (aw_fire) begin
-        aw_q <= aw_q + seq_t'(1);
-      end
-      if (w_fire) begin
-        w_beat_q <= w_beat_q + beat_index_t'(1);
-        if (dram_w.last) begin
-          w_q <= w_q + seq_t'(1);
-        end
-      end
-      if (b_fire) begin
-        b_q <= b_q + seq_t'(1);
+      if (persist_push) begin
+        persist_open_q  <= 1'b1;
+        persist_token_q <= wr_is_token;
+        persist_line_q  <= wr_line_i;
+        persist_wait_q  <= wr_is_token ? token_target[SlotBits] : 1'b1;
+        persist_slot_q  <= wr_is_token ? token_target[SlotBits-1:0] : tail_q;
+        persist_error_q <= wr_is_token && b_fire && b_error && (line_q[b_slot] == wr_line_i);
       end
 
       for (int e = 0; e < UsedEntries; e++) begin
-        if (b_fire && (guard_q[e] == b_q) && guarded_q[e]) begin
-          guarded_q[e] <= 1'b0;
-          waited_q[e]  <= 1'b1;
+        guard_q[e] <= guard_q[e] & ~freed;
+        if ((guard_q[e] != '0) && ((guard_q[e] & ~freed) == '0)) begin
+          waited_q[e] <= 1'b1;
         end
         if (rd_data_valid && (rd_data.entry == entry_t'(e))) begin
           rd_beats_q[e] <= rd_beats_q[e] + 3'd1;
@@ -349,12 +533,11 @@ module slh_mem_port_formal
           rd_busy_q[e] <= 1'b1;
           rd_beats_q[e] <= '0;
           rd_line_q[e] <= rd_line_i;
-          guarded_q[e] <= guard_hit && !(b_fire && (guard_seq == b_q));
-          arrived_hit_q[e] <= guard_hit && !buffer_hit;
+          guard_q[e] <= guard_hit;
+          arrived_hit_q[e] <= (guard_hit != '0) && !buffer_hit;
           waited_q[e] <= 1'b0;
-          guard_q[e] <= guard_seq;
         end
-        if (ar_fire && (dram_ar.id == 4'(e))) begin
+        if (ar_fire && (dram_ar.id == DramIdWidth'(e))) begin
           at_dram_q[e] <= 1'b1;
           r_beats_q[e] <= '0;
         end
@@ -375,7 +558,8 @@ module slh_mem_port_formal
     end
   end
 
-  // Tracker and DRAM promises
+  // Tracker and DRAM promises. DRAM answers the writes of one ID in AW order,
+  // each only after its last W beat, and may answer the two IDs in any order.
   always_comb begin
     if (rst_n) begin
       if (rd_valid_i) begin
@@ -384,9 +568,12 @@ module slh_mem_port_formal
       if (wr_valid_i && wr_persist_i) begin
         assume (!persist_open_q);
       end
+      if (victim_valid_i) begin
+        assume (victim_in_path);
+      end
       if (dram_b_valid_i) begin
-        assume (aw_q != b_q);
-        assume (w_q != b_q);
+        assume (b_count_q[dram_b_id_i] != '0);
+        assume (done_q[b_slot]);
       end
       if (dram_r_valid_i) begin
         assume (at_dram_q[dram_r_id_i]);
@@ -398,34 +585,98 @@ module slh_mem_port_formal
   // Properties
   always_comb begin
     if (rst_n) begin
-      // AW, W and B follow the queue order, each write exactly once
-      assert (queued(aw_q, b_q, push_q) || (aw_q == push_q));
-      assert (queued(w_q, b_q, push_q) || (w_q == push_q));
+      // A write is taken only into a slot whose last write is done with or
+      // was dropped
+      if (push_wr) begin
+        assert (!live_q[tail_q] || (droppable_q[tail_q] && !sent_q[tail_q]));
+      end
+      if (push_victim) begin
+        assert (!live_q[victim_slot] || (droppable_q[victim_slot] && !sent_q[victim_slot]));
+      end
+
+      // AW names a queued line on one of the two write IDs, at most two
+      // lines ahead of W, and is first offered only while no write of its
+      // line is in flight on the other ID
       if (dram_aw_valid) begin
-        assert (aw_q != push_q);
-        assert (dram_aw.addr[AddrWidth-1:LineOffsetWidth] == line_addr_t'(ref_line_q[slot(aw_q)]));
-        assert (dram_aw.id == DramWriteId);
+        assert ((dram_aw.id == DramWriteId) || (dram_aw.id == DramPersistId));
+        assert (dram_aw.addr[AddrWidth-1:LineOffsetWidth] == line_addr_t'(aw_line));
+        assert ((aw_count_q < 2'(AwAhead)) || pair);
+      end
+      if (dram_aw_valid && !aw_wait_q) begin
+        for (int a = 0; a < AwAhead; a++) begin
+          if (2'(a) < aw_count_q) begin
+            assert ((aw_line_q[aw_head_q^1'(a)] != aw_line) || (aw_id_q[aw_head_q^1'(a)] == aw_id));
+          end
+        end
+        for (int k = 0; k < WriteDepth; k++) begin
+          if (live_q[k] && sent_q[k]) begin
+            assert ((line_q[k] != aw_line) || (id_q[k] == aw_id));
+          end
+        end
+      end
+
+      // W carries each live write once, behind its own AW and on the write ID
+      // it was taken for, every strobe set
+      if (w_first) begin
+        assert (aw_count_q != '0);
       end
       if (dram_w_valid) begin
-        assert (w_q != aw_q);
-        assert (dram_w.data[7:0] == {w_q, w_beat_q});
         assert (dram_w.strb == '1);
         assert (dram_w.last == (w_beat_q == beat_index_t'(BeatsPerLine - 1)));
+        assert (dram_w.data[1:0] == w_beat_q);
+        assert (dram_w.data[7:2+TagBits] == '0);
+        if (w_beat_q != '0) begin
+          assert (w_tag == w_tag_q);
+        end
       end
+      if (w_first) begin
+        assert (live_q[w_slot] && (gen_q[w_slot] == w_tag[TagBits-1:SlotBits]));
+        assert (!sent_q[w_slot]);
+        assert (line_q[w_slot] == w_line);
+        if (lane_q[w_slot]) begin
+          assert (w_id);
+        end
+        if (!lane_q[w_slot] && !promoted_q[w_slot]) begin
+          assert (!w_id);
+        end
+
+        // Per line, W bursts follow the queue order, and only a write that
+        // may have been dropped is passed
+        for (int k = 0; k < WriteDepth; k++) begin
+          if (live_q[k] && (line_q[k] == line_q[w_slot]) && (slot_t'(k) != w_slot)) begin
+            if (older_q[k][w_slot] && !sent_q[k]) begin
+              assert (droppable_q[k]);
+            end
+            if (older_q[w_slot][k]) begin
+              assert (!sent_q[k]);
+            end
+          end
+        end
+      end
+
+      // B names a write that DRAM holds on its ID
+      if (b_fire) begin
+        assert (live_q[b_slot] && sent_q[b_slot] && (id_q[b_slot] == dram_b_id_i));
+      end
+
       // A clean to physical storage completes exactly in the cycle after the
-      // last B it waits for, with the error of a failed write of its line
-      assert (wr_done_valid == (persist_open_q && (b_q == persist_target_q)));
+      // B it waits for, with the error of a failed write of its line, and the
+      // write it waits for is never dropped
+      assert (wr_done_valid == (persist_open_q && !persist_wait_q));
       if (wr_done_valid) begin
         assert (wr_done.line == line_addr_t'(persist_line_q));
         assert ((wr_done.err != ErrOkay) == persist_error_q);
+      end
+      if (persist_open_q && persist_wait_q) begin
+        assert (live_q[persist_slot_q] && !kill[persist_slot_q]);
       end
 
       // Valid and payload hold until the handshake
       if (aw_wait_q) begin
         assert (dram_aw_valid && (dram_aw == aw_last_q));
       end
-      // Of the W data we compare the bits that carry the sequence number. The
-      // other bits take the same path and would only add state to the proof.
+      // Of the W data we compare the bits that carry the tag. The other bits
+      // take the same path and would only add state to the proof.
       if (w_wait_q) begin
         assert (dram_w_valid && (dram_w.data[7:0] == w_last_q.data[7:0]) &&
                 (dram_w.strb == w_last_q.strb) && (dram_w.last == w_last_q.last));
@@ -434,40 +685,41 @@ module slh_mem_port_formal
         assert (dram_ar_valid && (dram_ar == ar_last_q));
       end
 
-      // A read never goes to DRAM while a write of its line that was queued
-      // when it arrived is still queued
+      // A read never goes to DRAM while a write of its line that was live
+      // when it arrived is still live
       if (dram_ar_valid) begin
-        assert (dram_ar.id < 4'(UsedEntries));
-        if (dram_ar.id < 4'(UsedEntries)) begin
+        assert (dram_ar.id < DramIdWidth'(UsedEntries));
+        if (dram_ar.id < DramIdWidth'(UsedEntries)) begin
           assert (rd_busy_q[dram_ar.id] && !at_dram_q[dram_ar.id]);
           assert (dram_ar.addr[AddrWidth-1:LineOffsetWidth] == line_addr_t'(rd_line_q[dram_ar.id]));
-          assert (!guarded_q[dram_ar.id]);
+          assert (guard_q[dram_ar.id] == '0);
         end
       end
 
-      // An AR is first offered only while no write of its line is queued, so
+      // An AR is first offered only while no write of its line is live, so
       // DRAM never sees a read after a write of its line. A write may pass a
       // read already offered, whose data the tracker drops.
       if (dram_ar_valid && !ar_wait_q) begin
         for (int k = 0; k < WriteDepth; k++) begin
-          seq_t seq;
-          seq = b_q + seq_t'(k);
-          if (queued(seq, b_q, push_q)) begin
-            assert (dram_ar.addr[AddrWidth-1:LineOffsetWidth] !=
-                    line_addr_t'(ref_line_q[slot(seq)]));
+          if (live_q[k]) begin
+            assert (dram_ar.addr[AddrWidth-1:LineOffsetWidth] != line_addr_t'(line_q[k]));
           end
         end
       end
 
       // The proof is not vacuous: reads are served from the queue, a read
-      // that waited for a write goes to DRAM after its B, and W stalls while
-      // an older write completes
+      // that waited for a write goes to DRAM after its B, W stalls while an
+      // older write completes, a persist write goes out on its own ID, and
+      // the two write IDs complete out of order
       cover (queue_line_valid);
       cover (queue_line_valid && (queue_line.entry < entry_t'(UsedEntries)) &&
              !arrived_hit_q[queue_line.entry]);
       cover (wr_done_valid && persist_token_q && (wr_done.err != ErrOkay));
-      cover (ar_fire && (dram_ar.id < 4'(UsedEntries)) && waited_q[dram_ar.id]);
+      cover (wr_done_valid && !persist_token_q);
+      cover (ar_fire && (dram_ar.id < DramIdWidth'(UsedEntries)) && waited_q[dram_ar.id]);
       cover (w_wait_q && b_fire);
+      cover (pair && w_id);
+      cover (b_fire && dram_b_id_i && (b_count_q[0] != '0));
 
       // Read data goes only to a read in progress, four beats at most, and a
       // queue line only to a read that never went to DRAM
