@@ -28,6 +28,8 @@ module m67_miter
 
     input logic serve_ready_i,
 
+    input logic [NumEntries-1:0][NumEntries-1:0] entry_older_i,
+
     input logic      dram_ar_ready_i,
     input logic      dram_r_valid_i,
     input logic      dram_r_id_i,
@@ -92,6 +94,7 @@ module m67_miter
       .rd_data_valid_o    (gold_rd_data_valid),
       .rd_data_o          (gold_rd_data),
       .serve_valid_o      (gold_serve_valid),
+      .entry_older_i      (entry_older_i),
       .serve_ready_i      (serve_ready_i),
       .serve_entry_o      (gold_serve_entry),
       .serve_slot_o       (gold_serve_slot),
@@ -127,6 +130,7 @@ module m67_miter
       .rd_data_valid_o    (gate_rd_data_valid),
       .rd_data_o          (gate_rd_data),
       .serve_valid_o      (gate_serve_valid),
+      .entry_older_i      (entry_older_i),
       .serve_ready_i      (serve_ready_i),
       .serve_entry_o      (gate_serve_entry),
       .serve_slot_o       (gate_serve_slot),

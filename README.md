@@ -142,7 +142,7 @@ with the plain `make mutants`.
 | Chain worst case: three predecessors with snoop rounds on the contract's edge, an engine clean and a back-invalidation ahead, line passing | one DRAM read of the line, within the bound | one DRAM read at 40 cycles, 231 cycles (the test's own bound 975) | `make test` (`test_latency_worst_case_chain` and its seed) |
 | Every requester in the random latency tests, AXI ports at 16 outstanding, three seeds each | within its own bound | clusters at most 135 cycles (bounds 665 to 2468), AXI ports at most 171 (bounds 2318 to 23453), engine at most 265 (bounds 1123 to 2739), pool ports at most 165 (bounds 10384 and 10448) | `make test` (`test_latency_random`, `_io`, `_urgent_io`, `_best_effort`, `_stress`, `test_mixed_random`, `test_mem_random`, `test_pool_random` and their seeds) |
 | Write-back storm at the slot budget, three seeds | every requester within its bound | clusters at most 105 cycles (bound 665), AXI ports at most 126 (bounds 9161 and 9225) | `make test` (`test_latency_writeback_storm` and its seeds) |
-| One cluster breaking its snoop contract on every snoop, then its CompAck contract, beside random traffic, three seeds | every other requester within its bound | within every bound (clusters 675, AXI ports 4129 and 4193 by the test's own derivation, which the testbench's bound code places at 11117 and 11181) | `make test` (`test_contract_breaker` and its seeds) |
+| One cluster breaking its snoop contract on every snoop, then its CompAck contract, beside random traffic, three seeds | every other requester within its bound | clusters at most 118 cycles (bound 665), AXI ports at most 166 (bounds 11117 and 11181) | `make test` (`test_contract_breaker` and its seeds) |
 | Best-effort turn of the tracker's arbiter at the top level | reached, the waiting read within its bound | the read takes 51 cycles alone and at most 62 beside eleven held back-invalidations (bound 13883 with `SNOOP_TIMEOUT` at 250) | `make test` (`test_latency_best_effort_turn`) |
 | AXI port 0, directed worst case | within its bound | 243 cycles (bound 1166) | `make test` (`test_latency_worst_case_axi`) |
 | Maintenance engine, one-line commands | within its bound | 275 cycles (bound 1123) | `make test` (`test_maint_latency`) |
@@ -153,7 +153,7 @@ with the plain `make mutants`.
 | Pool port holding its own and all seven pool tracker entries | reached | DRAM reads of all eight entries outstanding in one cycle, with the DRAM model at 80-cycle reads (at 40 cycles six, because one piece is admitted per slot and chained pieces now take their line from the entry ahead) | `make test` (`test_axi_pool_eight_entries`) |
 | Admission against an independent model of the schedule, both builds | no difference | none, three seeds each | `make test` (`test_adm_slots*`, `test_adm_round_robin*`, `test_adm_pool_slots*`, `test_adm_edges`, `test_adm_busy_errors`) |
 | Counters and the latency count from a start near their top | saturate, reads never half updated | every counter saturates and clears as specified, and a 65,636-cycle read is kept as 65535 and counted over its bound | `make test` (`test_adm_saturation`, `test_adm_pool_saturation`, `test_max_latency_top`) |
-| Regression | all pass | REGRESSION_FIGURE | `make test` |
+| Regression | all pass | 205 pass, and `test_urgent_first_cluster` fails as a listed known issue | `make test` |
 | Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | COVERAGE_FIGURE | `make coverage` |
 | Protocol models | no error, each within five minutes | the message model 4.53 million states, no error, every cover hit, in 44 minutes on 2 threads of a loaded machine (10 minutes of CPU), so over the limit as run; the pipeline model not rerun since its last run of 0.88 million states in 20 s | `make model` |
 | Formal proofs | all proved | FORMAL_FIGURE | `make formal` |
