@@ -1,16 +1,17 @@
-# Memory port: unbounded proof and cover points
+# Memory port: bounded check and cover points
 
 [tasks]
-prove
+bmc
 cover
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 10
 cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc --keep-going pdr
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]

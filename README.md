@@ -123,7 +123,7 @@ environment and runs the command. `make test TESTS=name,...` runs a subset of
 | `elab` | synthesis lint: no latch, loop, undriven or multiply driven net | yes |
 | `test` | every unit and top-level test of `dv/tests/list.txt` | yes |
 | `coverage` | the hn top-level tests under Verilator, line and branch coverage of every unit, 90% required | yes |
-| `formal` | SymbiYosys proofs of the snoop engine, scheduler, memory port and tracker chains | yes |
+| `formal` | SymbiYosys proofs of the snoop engine, scheduler, tracker chains and class arbiter, and a bounded check of the memory port | yes |
 | `mutants` | one-line faults (deliberate test bugs, applied to copies) against their catching tests or proofs | every row but the two eqy proofs |
 | `synth` | synthesis of both builds at full size with the SRAM macros, then static timing at the slow and fast corners | no |
 | `pnr` | hn at the layout sizes (32 KiB SLC, 1,024 filter entries) through the stock layout flow with the router, stage by stage (`pnr-<stage>`), see `pnr/README.rst`; fails today at global route | no |
@@ -154,10 +154,10 @@ with the plain `make mutants`.
 | Admission against an independent model of the schedule, both builds | no difference | none, three seeds each | `make test` (`test_adm_slots*`, `test_adm_round_robin*`, `test_adm_pool_slots*`, `test_adm_edges`, `test_adm_busy_errors`) |
 | Counters and the latency count from a start near their top | saturate, reads never half updated | every counter saturates and clears as specified, and a 65,636-cycle read is kept as 65535 and counted over its bound | `make test` (`test_adm_saturation`, `test_adm_pool_saturation`, `test_max_latency_top`) |
 | Regression | all pass | 205 pass, and `test_urgent_first_cluster` fails as a listed known issue | `make test` |
-| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | COVERAGE_FIGURE | `make coverage` |
+| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | 99.5% of lines, 99.4% of branches, every unit at least 93.1%; 68 of 69 cover points, `SlcWriteWaitsForWritesAhead` not hit; measured on the joined design before the last fixes to seven new tests, which failed in that run | `make coverage` |
 | Protocol models | no error, each within five minutes | the message model 4.53 million states, no error, every cover hit, in 44 minutes on 2 threads of a loaded machine (10 minutes of CPU), so over the limit as run; the pipeline model not rerun since its last run of 0.88 million states in 20 s | `make model` |
-| Formal proofs | all proved | FORMAL_FIGURE | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANT_FIGURE | `make mutants` |
+| Formal proofs | all proved | 11 tasks pass: 5 unbounded proofs, 5 cover tasks and the memory port checked bounded to depth 10 only, because its unbounded proof for two write IDs did not finish (see `formal/README.rst`) | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 81 rows: 75 killed, 2 proved equivalent by sby miters, 2 waived rows survived; the eqy proofs of m27 and m42 not run on this version (m27's wrapper does not yet drive the new age order input) | `make mutants` |
 | Size by unit, both builds at full size, on the design before the write queue moved into SRAM | reported | hn: SLC data 24.5% of the area, memory port 18.5% (37,224 registers, now mostly in SRAM), IO ports 14.9%, tracker entries 14.3%, cluster ports 6.6%; pool: IO ports 32.6% | `make synth` (`build/synth/units.md`, `syn/README.rst`) |
 | Synthesis of hn and pool at full size, 64 MHz, on the design before this version's changes | no negative setup slack at the slow and fast corners | hn 915,160 cells, +0.937 ns slow, +4.278 ns fast; pool 838,548 cells, +0.775 ns slow, +4.204 ns fast; not rerun on this version | `make synth` |
 | Layout of hn at the layout sizes, on the design before the 64-line write queue | routed, timing met at both corners, no DRC | global route fails with congestion (28% of the die over capacity); no detailed route, final timing or GDS | `make pnr` (`pnr-cts`, `pnr-grt`) |
@@ -235,6 +235,11 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
   three cycles, so a walk of the full-size SLC takes at least 768 cycles.
   The scheduler's side of the saturating latency (a head that waits 65,536
   cycles before admission) is not exercised by any test.
+- The memory port is checked formally only to a depth of 10 cycles, because
+  the unbounded proof for two write IDs did not finish.
+- The cover point `SlcWriteWaitsForWritesAhead` (an entry's SLC write of a
+  line waiting for the writes of the entries ahead after a hand-over) was
+  not hit in the last coverage run.
 - The DRAM read limit mark that excuses a transaction from its term checks
   exists only in simulation builds with assertions on.
 - The lookup pipeline's unit test model and `test_tc_admission`,
