@@ -144,11 +144,21 @@ module slh_tracker_chain
       bi_wait_sv_q <= '0;
     end else begin
       for (int e = 0; e < NumEntries; e++) begin
-        wait_own_q[e] <= (wait_own_q[e] & own_claim_i) | wait_own_set[e];
-        wait_bi_q[e] <= (wait_bi_q[e] & bi_claim_i) | wait_bi_set[e];
-        wait_sv_q[e] <= (wait_sv_q[e] & sv_claim_i) | wait_sv_set[e];
-        bi_wait_own_q[e] <= (bi_wait_own_q[e] & own_claim_i) | bi_wait_own_set[e];
-        bi_wait_sv_q[e] <= (bi_wait_sv_q[e] & sv_claim_i) | bi_wait_sv_set[e];
+        // An entry that finished on a passed line can retire while a claim it
+        // waited for is still held, so its rows restart at admission.
+        if (adm_valid_i && (adm_entry_i == entry_t'(e))) begin
+          wait_own_q[e] <= wait_own_set[e];
+          wait_bi_q[e] <= wait_bi_set[e];
+          wait_sv_q[e] <= wait_sv_set[e];
+          bi_wait_own_q[e] <= bi_wait_own_set[e];
+          bi_wait_sv_q[e] <= bi_wait_sv_set[e];
+        end else begin
+          wait_own_q[e] <= (wait_own_q[e] & own_claim_i) | wait_own_set[e];
+          wait_bi_q[e] <= (wait_bi_q[e] & bi_claim_i) | wait_bi_set[e];
+          wait_sv_q[e] <= (wait_sv_q[e] & sv_claim_i) | wait_sv_set[e];
+          bi_wait_own_q[e] <= (bi_wait_own_q[e] & own_claim_i) | bi_wait_own_set[e];
+          bi_wait_sv_q[e] <= (bi_wait_sv_q[e] & sv_claim_i) | bi_wait_sv_set[e];
+        end
       end
     end
   end
@@ -263,6 +273,9 @@ module slh_tracker_chain
         `SLH_ASSERT(ClearAfterWritesAhead,
                     adm_valid_i && (adm_entry_i == entry_t'(f)) && adm_hit_own[e] |=>
                     !clear_o[f] until !own_claim_i[e])
+        `SLH_ASSERT(WaitsOnItsOwnLine,
+                    wait_own_q[f][e] && own_claim_i[e] && own_claim_i[f] |->
+                    line_i[e] == line_i[f])
       end
     end
   end
