@@ -1,7 +1,6 @@
 """Class and age order of contending transactions, seen at the pins."""
 
 import cocotb
-from cocotb.triggers import FallingEdge
 
 from lib.admission import TC_ENTRIES
 from lib.cluster_agent import SnoopPlan
@@ -9,7 +8,7 @@ from lib.dram import READ_LIMIT
 from lib.registers import ALL_REQUESTERS, SNOOP_TIMEOUT, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
     expect_equal, final_image, shared_line, start
-from model.encodings import LINE_BYTES, Err, Req, State, address_of, tagged_line
+from model.encodings import FILTER_WAYS, LINE_BYTES, Err, Req, State, address_of, tagged_line
 
 TWO_FOR_EVERY_CLUSTER = 0xAA
 # Requests sent this far apart are admitted one per slot in the order sent
@@ -241,16 +240,129 @@ async def channel_order(env):
         number += 1
 
 
+# Lookups released in one cycle
+
+FILTER_SETS = 512
+# One holder for each victim line, so that both answers can come in one
+# cycle. Either each holder allocates in the other's set, so that the two
+# back-invalidations swap entries when the holders swap, or cluster 2
+# allocates in both sets with best-effort reads.
+HOLDER_PAIRS = ((3, 2), (2, 3))
+FILLER = 2
+LOOKUP_ROUNDS = [
+    (True, True, "crossed"), (False, False, "crossed"), (False, True, "crossed"), (False, True, "filler"),
+]
+# Cluster 1's reserved entries lie above cluster 0's, so the older waiter
+# comes from cluster 1
+OLDER, YOUNGER = 1, 0
+
+
+async def lookup_round(env, number, older_urgent, younger_urgent, holders, allocation):
+    """Lines V1 and V2 head two full filter sets, held by clusters 3 and 2
+    in either order, and allocation tells who evicts them.
+    Two reads of new lines evict them, and the holders keep both
+    back-invalidation answers. Cluster 1's ReadShared of V1 and then
+    cluster 0's ReadShared of V2 queue behind them. Both answers then come
+    in one cycle, so the two waiters ask for the lookup together. Their
+    lines are in no SLC way, so the order of their DRAM reads on AR shows
+    the order of their lookups. The older must go first unless only the
+    younger is time critical."""
+    allocators = holders[::-1] if allocation == "crossed" else (FILLER, FILLER)
+    rows = []
+    for which, urgent in ((0, older_urgent), (1, younger_urgent)):
+        index = 7300 + 2 * number + which
+        line_at = shared_line if urgent else best_effort_line
+        newcomer_at = line_at if allocation == "crossed" else best_effort_line
+        rows.append([line_at(index + FILTER_SETS * way) for way in range(FILTER_WAYS)] +
+                    [newcomer_at(index + FILTER_SETS * FILTER_WAYS)])
+    victims = [row[0] for row in rows]
+    env.watch_lines(victims)
+    for holder, row in zip(holders, rows):
+        txn = await env.clusters[holder].read_shared(row[0])
+        expect_equal(env, f"lookup round {number}: holder of {row[0]:#x}", (txn.err, txn.state), (Err.OKAY, State.UC))
+        for line in row[1:FILTER_WAYS]:
+            await env.clusters[FILLER].read_shared(line)
+            env.clusters[FILLER].silent_evict(line)
+
+    held = []
+
+    def hold(agent, snoop):
+        if snoop.line in victims and snoop.snoop_id & 1:
+            held.append((agent, snoop))
+            return SnoopPlan(delay=HOLD, late=True, exact=True)
+        return None
+    for holder in holders:
+        env.clusters[holder].snoop_hooks = [hold]
+    allocations = []
+    for allocator, row in zip(allocators, rows):
+        allocations.append(env.clusters[allocator].request(Req.READ_SHARED, row[-1]))
+        await env.cycles(SPACING)
+    await env.wait_until(lambda: len(held) == 2, 400, f"lookup round {number}: both back-invalidations")
+    waiters = []
+    for cluster, victim in ((OLDER, victims[0]), (YOUNGER, victims[1])):
+        waiters.append(env.clusters[cluster].request(Req.READ_SHARED, victim))
+        await env.cycles(SPACING)
+    await env.wait_until(lambda: all(txn.admit_credit_cycle is not None for txn in waiters), 400,
+                         f"lookup round {number}: both waiters admitted")
+    release = env.cycle + RELEASE_AFTER
+    for agent, snoop in held:
+        HeldAnswers.move(agent, snoop, release)
+    mark = env.cycle
+    for txn in waiters + allocations:
+        await txn.finished.wait()
+    for holder in holders:
+        env.clusters[holder].snoop_hooks = []
+    if any(snoop.response_cycle != release for _, snoop in held):
+        env.fail(f"lookup round {number}: the answers did not come together in cycle {release}: "
+                 f"{[(agent.index, snoop.cycle, snoop.response_cycle) for agent, snoop in held]}")
+    for txn in waiters:
+        expect_equal(env, f"lookup round {number}: ReadShared of {txn.line:#x}", (txn.err, txn.with_data),
+                     (Err.OKAY, True))
+    reads = [(cycle, ident, line) for cycle, ident, line in env.dram.ar_log if cycle >= mark and line in victims]
+    if len(reads) != 2:
+        env.fail(f"lookup round {number}: expected one DRAM read of each victim line, seen {reads}")
+    order = [victims.index(line) for _, _, line in reads]
+    entries = [ident for _, ident, _ in sorted(reads, key=lambda item: victims.index(item[2]))]
+    env.log.info(f"lookup round {number}: holders {holders}, {allocation} allocations, older "
+                 f"{'urgent' if older_urgent else 'best-effort'} in entry {entries[0]}, younger {'urgent' if younger_urgent else 'best-effort'} in entry {entries[1]}, "
+                 f"answers in {release}, DRAM reads (cycle, ARID, line) {reads}")
+    if entries[1] > entries[0]:
+        env.fail(f"lookup round {number}: the younger waiter is in entry {entries[1]}, above the older's "
+                 f"{entries[0]}, so the round does not tell age from entry order")
+    expected = [1, 0] if younger_urgent and not older_urgent else [0, 1]
+    if order != expected:
+        env.deviation(f"lookup round {number}: DRAM reads in the order {order} (0 = older waiter), expected "
+                      f"{expected}")
+    for cluster, txn in zip((OLDER, YOUNGER) + allocators, waiters + allocations):
+        if env.clusters[cluster].state(txn.line) in (State.SC, State.UC):
+            env.clusters[cluster].silent_evict(txn.line)
+
+
+async def lookup_order(env):
+    await env.regs.write(SNOOP_TIMEOUT, CONTRACT)
+    number = 0
+    for older_urgent, younger_urgent, allocation in LOOKUP_ROUNDS:
+        for holders in HOLDER_PAIRS:
+            await lookup_round(env, number, older_urgent, younger_urgent, holders, allocation)
+            await env.cycles(IDLE_BETWEEN)
+            number += 1
+
+
 @cocotb.test()
 async def test_age_order(dut):
     """+case=dram_read: the DRAM read address channel under a backlog of
-    both classes. +case=channels: one cluster's data and response
-    channels, with the answers of one class released together."""
+    both classes. +case=lookup: two waiters released to the lookup in one
+    cycle. +case=channels: one cluster's data and response channels, with
+    the answers of one class released together."""
     case = cocotb.plusargs.get("case", "dram_read")
     if case == "dram_read":
         env = await start(dut, regions=regions(way_mask=0), seed=631, watchdog=40_000)
         env.track_model = False
         await dram_read_order(env)
+    elif case == "lookup":
+        env = await start(dut, regions=regions(way_mask=0), seed=671, watchdog=60_000)
+        env.track_model = False
+        await lookup_order(env)
     elif case == "channels":
         env = await start(dut, regions=regions(), seed=641, watchdog=80_000)
         env.track_model = False

@@ -13,7 +13,7 @@ from lib.setstress import back_invalidation_rounds, set_lines
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
     final_image, start
 from lib.traffic import ClusterTraffic
-from model.encodings import Err, Req, State
+from model.encodings import Req, State
 
 CYCLES = 20_000
 LINES = 10
