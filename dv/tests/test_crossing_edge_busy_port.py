@@ -14,6 +14,8 @@ TRIAL_LIMIT = 2000
 # the first beat of the writer's own snoop data, or the other crossing's answer
 OWN_DATA_STARTS = (3, 2, 1, 0)
 REPLAY_ANSWERS = (3, 2, 1)
+# Delays of the answer to M when nothing else is on the port at t + 24
+ALONE_DELAYS = (1, 4)
 OPCODES = (Req.READ_UNIQUE, Req.READ_SHARED)
 
 
@@ -54,6 +56,9 @@ class Trial:
         self.busy = snoop
         edge = self.crossing.cycle + SNOOP_CONTRACT
         at = edge - self.back
+        if self.case == "alone":
+            # The writer's snoop data of M is over well before the answer
+            return SnoopPlan(delay=self.back, exact=True)
         if self.case == "own_data":
             # Four beats from at, so one is on the pins in the answer's cycle,
             # and the last within this snoop's own contract
@@ -78,7 +83,7 @@ async def run_trial(env, case, number, back, opcode, failures):
     trial = Trial(env, case, line, other, back)
     writer = env.clusters[WRITER]
     writer.snoop_hooks.insert(0, trial.hook)
-    other_opcode = Req.READ_SHARED if case == "own_data" else opcode
+    other_opcode = opcode if case == "replay" else Req.READ_SHARED
     first = env.clusters[READER].request(opcode, line)
     await env.cycles(SPACING)
     second = env.clusters[OTHER_READER].request(other_opcode, other)
@@ -93,15 +98,15 @@ async def run_trial(env, case, number, back, opcode, failures):
     crossing, busy = trial.crossing, trial.busy
     edge = crossing.cycle + SNOOP_CONTRACT
     expect_equal(env, f"{case} trial {number} crossing answer cycle", crossing.response_cycle, edge)
-    if case == "own_data":
+    if case in ("own_data", "alone"):
         opened = busy.last_beat_cycle - (BEATS_PER_LINE - 1)
-        reached = opened <= edge <= busy.last_beat_cycle
+        reached = (opened <= edge <= busy.last_beat_cycle) == (case == "own_data")
         shape = f"own snoop data of M on beats {opened} to {busy.last_beat_cycle}"
     else:
         reached = edge - 3 <= busy.response_cycle < edge
         shape = f"crossing answer of M in {busy.response_cycle}"
     if not reached:
-        env.fail(f"{case} trial {number}: {shape}, not busy in the answer cycle {edge}")
+        env.fail(f"{case} trial {number}: {shape}, which does not fit the case at the answer cycle {edge}")
 
     status = await env.regs.read(IRQ_STATUS)
     log = await env.regs.read(SNOOP_LOG)
@@ -145,12 +150,14 @@ async def test_crossing_edge_busy_port(dut):
     not time out and the reader must get the written-back line, also when
     the writer's own snoop data holds its data channel in that cycle
     (+case=own_data) or the port is replaying another crossing of the
-    writer (+case=replay)."""
+    writer (+case=replay). With +case=alone the writer's answer to the
+    other snoop is over long before t + 24."""
     case = cocotb.plusargs.get("case", "own_data")
-    if case not in ("own_data", "replay"):
+    seeds = {"own_data": 611, "replay": 621, "alone": 681}
+    if case not in seeds:
         raise ValueError(f"unknown case {case}")
-    env = await start(dut, seed=611 if case == "own_data" else 621, watchdog=80_000)
-    backs = OWN_DATA_STARTS if case == "own_data" else REPLAY_ANSWERS
+    env = await start(dut, seed=seeds[case], watchdog=80_000)
+    backs = {"own_data": OWN_DATA_STARTS, "replay": REPLAY_ANSWERS, "alone": ALONE_DELAYS}[case]
     failures = []
     number = 0
     for opcode in OPCODES:
