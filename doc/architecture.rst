@@ -275,6 +275,13 @@ round has a timer for the 24-cycle snoop contract. A cluster that misses it
 is logged and left out, and the requester gets an error instead of a
 possibly stale line.
 
+The engine reports one finished round per cycle to the tracker, and the
+round's data goes to the requester only after that report. Rounds that
+finish together are therefore reported through the class arbiter, with the
+class and age of the round's issue (time-critical first, then the oldest
+admission), so a best-effort line cannot take the requester's data channel
+ahead of a time-critical line that was ready in the same cycle.
+
 The round passes one register on each side of the cluster. A round leaves
 the tracker's round arbiter in the cycle of its grant and is registered in
 the engine, which drives the snoop pins straight from that register. We keep

@@ -472,6 +472,14 @@ case, so the bound is not yet proven for the traffic that causes it.
      - ``S``, ``Hm``, ``B`` (``Wrnd``)
      - One round per cycle, the class arbiter over the own and
        back-invalidation rounds of the 16 entries. 14 cycles.
+   * - Report of a finished snoop round
+     - open
+     - One report per cycle through the class arbiter, with the class and
+       age of the round's issue (a back-invalidation with those it
+       inherits). A time-critical round waits only
+       for older time-critical rounds that finish in the same cycles and
+       for one best-effort turn. The snoop round figure of 32 cycles does
+       not count this wait, so it is open.
    * - SLC bank
      - ``S`` (SLC read), ``H`` (SLC write) (``Wslc``)
      - One access per cycle with the class arbiter, every victim read

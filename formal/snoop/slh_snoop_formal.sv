@@ -14,7 +14,7 @@ module slh_snoop_formal
     parameter logic [7:0] Timeout = 8'd2,
     parameter int unsigned PortDelay = 4,
     // Cycles from a round opening to its done, beyond the contract: two for
-    // the report and the registered done, and one for each lower identifier
+    // the report and the registered done, and one for each other identifier
     // whose round can finish in the same cycle and win the report
     parameter int unsigned DoneSlack = 2 + 2 * UsedEntries - 1
 ) (
@@ -24,6 +24,7 @@ module slh_snoop_formal
     input logic          [$clog2(2*UsedEntries)-1:0] round_id_i,
     input snp_opcode_e                               round_opcode_i,
     input cluster_mask_t                             round_targets_i,
+    input logic          [        2*UsedEntries-1:0] round_urgent_i,
 
     input logic              [NumClusters-1:0]                            srsp_valid_i,
     input cluster_rsp_kind_e [NumClusters-1:0]                            srsp_kind_i,
@@ -74,6 +75,24 @@ module slh_snoop_formal
     end
   end
 
+  // Classes are free, and ages follow the entry index
+  logic        [2*NumEntries-1:0] round_urgent;
+  entry_mask_t [2*NumEntries-1:0] round_age;
+  entry_mask_t [  NumEntries-1:0] older;
+
+  always_comb begin
+    round_urgent = '0;
+    round_urgent[2*UsedEntries-1:0] = round_urgent_i;
+    for (int i = 0; i < 2 * NumEntries; i++) begin
+      round_age[i] = entry_mask_t'(1) << (i >> 1);
+    end
+    for (int a = 0; a < NumEntries; a++) begin
+      for (int b = 0; b < NumEntries; b++) begin
+        older[a][b] = a < b;
+      end
+    end
+  end
+
   // Reset in the first cycle only. The proof script simulates that cycle and
   // starts the proof from the state it leaves.
   logic rst_n = 1'b0;
@@ -97,6 +116,9 @@ module slh_snoop_formal
       .rst_ni            (rst_n),
       .round_valid_i     (round_valid_i),
       .round_i           (round),
+      .round_urgent_i    (round_urgent),
+      .round_age_i       (round_age),
+      .older_i           (older),
       .data_valid_o      (data_valid),
       .data_o            (data),
       .done_valid_o      (done_valid),

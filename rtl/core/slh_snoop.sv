@@ -18,9 +18,12 @@ module slh_snoop
     input logic clk_i,
     input logic rst_ni,
 
-    // Rounds from the tracker
-    input logic       round_valid_i,
-    input snp_round_t round_i,
+    // Rounds from the tracker, with the class and age of every round id
+    input logic                                          round_valid_i,
+    input snp_round_t                                    round_i,
+    input logic       [2*NumEntries-1:0]                 round_urgent_i,
+    input logic       [2*NumEntries-1:0][NumEntries-1:0] round_age_i,
+    input logic       [  NumEntries-1:0][NumEntries-1:0] older_i,
 
     // Owner data and round completion to the tracker
     output logic      [NumClusters-1:0] data_valid_o,
@@ -123,20 +126,29 @@ module slh_snoop
     end
   end
 
-  // Pick one finishing round per cycle
+  // One finishing round is reported per cycle. Its data goes to the
+  // requester only after the report, so the report is a shared step like any
+  // other and goes time-critical first, then oldest first.
   logic report_valid;
   snoop_id_t report_id;
+  logic [NumRounds-1:0] report_grant;
 
-  always_comb begin
-    report_valid = 1'b0;
-    report_id = '0;
-    for (int r = NumRounds - 1; r >= 0; r--) begin
-      if (finish[r]) begin
-        report_valid = 1'b1;
-        report_id = snoop_id_t'(r);
-      end
-    end
-  end
+  slh_class_arb #(
+      .NUM_REQ (NumRounds),
+      .NUM_AGES(NumEntries),
+      .TURN    (BestEffortTurn)
+  ) u_report_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (finish),
+      .urgent_i     (round_urgent_i),
+      .age_i        (round_age_i),
+      .older_i      (older_i),
+      .advance_i    (1'b1),
+      .grant_o      (report_grant),
+      .grant_index_o(report_id),
+      .grant_valid_o(report_valid)
+  );
 
   // Clusters that missed the contract in the reported round
   cluster_mask_t report_late;
@@ -389,6 +401,54 @@ module slh_snoop
                 !(done_valid_o && ({done_o.entry, done_o.back_inval} == snoop_id_t'(r)))
                 until (round_valid_i && (new_id == snoop_id_t'(r))))
   end
+
+  // Report order: a best-effort round is reported ahead of a finished
+  // time-critical one only as its turn after TURN time-critical reports
+`ifdef SLH_ASSERTS_ON
+  localparam int unsigned StreakWidth = $clog2(BestEffortTurn + 1);
+
+  logic [StreakWidth-1:0] urgent_streak_q;
+  logic urgent_waiting;
+  logic relaxed_waiting;
+  logic report_urgent;
+  entry_mask_t report_age;
+  logic report_passed_older;
+
+  assign urgent_waiting = (finish & round_urgent_i) != '0;
+  assign relaxed_waiting = (finish & ~round_urgent_i) != '0;
+  assign report_urgent = round_urgent_i[report_id];
+  assign report_age = round_age_i[report_id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_streak_q <= '0;
+    end else if (!relaxed_waiting || (report_valid && !report_urgent)) begin
+      urgent_streak_q <= '0;
+    end else if (report_valid && (urgent_streak_q != StreakWidth'(BestEffortTurn))) begin
+      urgent_streak_q <= urgent_streak_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    report_passed_older = 1'b0;
+    for (int r = 0; r < NumRounds; r++) begin
+      if (report_valid && finish[r] && (round_urgent_i[r] == report_urgent)) begin
+        for (int a = 0; a < NumEntries; a++) begin
+          if (round_age_i[r][a] && ((older_i[a] & report_age) != '0)) begin
+            report_passed_older = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  `SLH_ASSERT(
+      ReportTimeCriticalFirst,
+      report_valid && urgent_waiting && !report_urgent |-> urgent_streak_q == StreakWidth'(BestEffortTurn))
+  `SLH_ASSERT(ReportOldestOfClass, !report_passed_older)
+  `SLH_COVER(ReportUrgentAheadOfOlder, report_valid && report_urgent && relaxed_waiting)
+  `SLH_ASSERT(ReportGrantMatches, report_valid |-> $onehot(report_grant) && report_grant[report_id])
+`endif
 
   // Quarantined pairs always end once the late answer is in
   `SLH_COVER(QuarantineEntered, report_valid && (report_late != '0))

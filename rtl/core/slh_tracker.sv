@@ -49,12 +49,14 @@ module slh_tracker
     input  txn_id_t    [NumRequesters-1:0] compack_txn_id_i,
 
     // Snoop engine
-    output logic                         round_valid_o,
-    output snp_round_t                   round_o,
-    input  logic       [NumClusters-1:0] snp_data_valid_i,
-    input  snp_data_t  [NumClusters-1:0] snp_data_i,
-    input  logic                         snp_done_valid_i,
-    input  snp_done_t                    snp_done_i,
+    output logic                           round_valid_o,
+    output snp_round_t                     round_o,
+    output logic        [2*NumEntries-1:0] round_urgent_o,
+    output entry_mask_t [2*NumEntries-1:0] round_age_o,
+    input  logic        [ NumClusters-1:0] snp_data_valid_i,
+    input  snp_data_t   [ NumClusters-1:0] snp_data_i,
+    input  logic                           snp_done_valid_i,
+    input  snp_done_t                      snp_done_i,
 
     // Lookup pipeline
     output logic                         lookup_req_valid_o,
@@ -241,14 +243,14 @@ module slh_tracker
   entry_mask_t                  buf_urgent;
   entry_mask_t [NumEntries-1:0] buf_age;
   logic                         pass_q;
-  entry_t      pass_src_q;
-  entry_mask_t buf_arb_grant;
-  entry_t      buf_arb_index;
-  logic        buf_arb_valid;
-  requester_t  buf_requester_q;
-  line_t       buf_data;
-  line_strb_t  buf_strb;
-  logic        buf_superseded;
+  entry_t                       pass_src_q;
+  entry_mask_t                  buf_arb_grant;
+  entry_t                       buf_arb_index;
+  logic                         buf_arb_valid;
+  requester_t                   buf_requester_q;
+  line_t                        buf_data;
+  line_strb_t                   buf_strb;
+  logic                         buf_superseded;
 
   slh_class_arb #(
       .NUM_REQ (NumEntries),
@@ -451,6 +453,8 @@ module slh_tracker
   );
 
   assign round_valid_o = round_arb_valid;
+  assign round_urgent_o = round_arb_urgent;
+  assign round_age_o = round_arb_age;
   assign round_o = round_arb_index[0] ? bi_round[round_arb_index[RoundIndexWidth-1:1]] :
       round[round_arb_index[RoundIndexWidth-1:1]];
 

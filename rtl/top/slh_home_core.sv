@@ -424,6 +424,8 @@ module slh_home_core
       .compack_txn_id_i      (compack_txn_id),
       .round_valid_o         (cluster_o.round_valid),
       .round_o               (cluster_o.round),
+      .round_urgent_o        (cluster_o.round_urgent),
+      .round_age_o           (cluster_o.round_age),
       .snp_data_valid_i      (cluster_i.snp_data_valid),
       .snp_data_i            (cluster_i.snp_data),
       .snp_done_valid_i      (cluster_i.snp_done_valid),
@@ -471,6 +473,8 @@ module slh_home_core
       .compack_miss_o        (compack_miss),
       .compack_log_o         (compack_log)
   );
+
+  assign cluster_o.entry_older = entry_older;
 
   // Lookup pipeline, with the maintenance engine's tag walk
   localparam int unsigned SlcSetWidth = $clog2(slc_sets(SlcKib));

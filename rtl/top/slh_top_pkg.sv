@@ -23,18 +23,21 @@ package slh_top_pkg;
 
   // Core to the cluster ports and snoop engine
   typedef struct packed {
-    logic                         rst_n;
-    logic                         init_done;
-    logic [NumClusters-1:0]       adm_pop;
-    logic [NumClusters-1:0]       port_rsp_valid;
-    home_rsp_t [NumClusters-1:0]  port_rsp;
-    logic [NumClusters-1:0]       port_dat_valid;
-    home_dat_t [NumClusters-1:0]  port_dat;
-    logic [NumClusters-1:0]       buf_read;
-    buf_index_t [NumClusters-1:0] buf_index;
-    logic [7:0]                   snoop_timeout;
-    logic                         round_valid;
-    snp_round_t                   round;
+    logic                           rst_n;
+    logic                           init_done;
+    logic [NumClusters-1:0]         adm_pop;
+    logic [NumClusters-1:0]         port_rsp_valid;
+    home_rsp_t [NumClusters-1:0]    port_rsp;
+    logic [NumClusters-1:0]         port_dat_valid;
+    home_dat_t [NumClusters-1:0]    port_dat;
+    logic [NumClusters-1:0]         buf_read;
+    buf_index_t [NumClusters-1:0]   buf_index;
+    logic [7:0]                     snoop_timeout;
+    logic                           round_valid;
+    snp_round_t                     round;
+    logic [2*NumEntries-1:0]        round_urgent;
+    entry_mask_t [2*NumEntries-1:0] round_age;
+    entry_mask_t [NumEntries-1:0]   entry_older;
   } cluster_out_t;
 
 endpackage
