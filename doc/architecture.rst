@@ -304,7 +304,11 @@ The timer is set at the pins and allows for the cluster port's fixed stages.
 When an answer without data crosses a buffered write-back, the port sends
 the converted answer in the cycle it would have passed the plain one and
 replays the line behind it, so an answer in the last cycle of the contract
-still completes in time. The engine reports every timeout to the cluster
+still completes in time. Each of the port's two write-back buffers replays
+on a snoop data lane of its own, and the cluster's own snoop data has a
+third, so a crossing never waits for the data channel. Two crossings and
+an own transfer can be in flight at once. The tracker entries therefore
+take snoop beats from 12 lanes, three per cluster. The engine reports every timeout to the cluster
 ports as well. A port only lets a crossing supersede its write-back while
 the round is in time. A crossed write-back that was already admitted keeps
 its place on the chain, but its data is treated as stale, because a

@@ -878,21 +878,16 @@ below holds. Otherwise the round times out (see `Snoop timeout`_).
        ``t + SNOOP_TIMEOUT + 3``.
    * - Response without data that crosses a write-back
      - The response is on the pins by ``t + SNOOP_TIMEOUT`` and beat ``k``
-       of the write-back by ``t + SNOOP_TIMEOUT + k - 1``. In the cycle of
-       the response the cluster has no snoop data transfer of its own open
-       on the data channel, and the port is not replaying another crossing
-       of the same cluster.
+       of the write-back by ``t + SNOOP_TIMEOUT + k - 1``.
 
 For example, with the reset contract a plain answer on the pins in cycle
 ``t + 27`` is still accepted, and one in ``t + 28`` times out. A crossing
 answered in ``t + 24`` is in time, and one answered in ``t + 25`` times out.
-The last condition of the table exists because the port never splits a
-transfer on the data channel. A crossing answered in time while that
-channel is busy waits for the end of the transfer, and its round can time
-out although the contract was kept. The same holds when the write-back's
-first beat arrives after the answer, because the held answer then also
-waits for a cycle without another snoop response from the cluster. No line
-is lost when such a round times out.
+This holds whatever else the cluster is doing. The port replays each
+write-back buffer on a path of its own toward the engine, beside the path of
+the cluster's own snoop data, so a crossing answered in ``t + 24`` is still
+in time when the cluster's own snoop data is on the data channel in that
+cycle, or when the port is replaying another crossing of the same cluster.
 
 Write-back crossing
 ~~~~~~~~~~~~~~~~~~~
@@ -912,9 +907,9 @@ the line without data.
      - Outcome
    * - SnpUnique or SnpCleanInvalid
      - yes, still waiting for admission
-     - The port sends the response on with data and ``pass_dirty`` = 1 and
-       replays the buffered beats, holding the response until the first
-       beat is buffered. The write-back is superseded. It later completes
+     - The port sends the response on at once with data and ``pass_dirty``
+       = 1 and replays the buffered beats behind it, each beat from the
+       cycle after it is buffered. The write-back is superseded. It later completes
        with a normal response, writes nothing and changes no filter state.
    * - SnpUnique or SnpCleanInvalid
      - yes, admitted

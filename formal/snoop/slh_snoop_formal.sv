@@ -35,7 +35,8 @@ module slh_snoop_formal
     input logic              [NumClusters-1:0]                            sdat_valid_i,
     input cluster_dat_kind_e [NumClusters-1:0]                            sdat_kind_i,
     input logic              [NumClusters-1:0][$clog2(2*UsedEntries)-1:0] sdat_id_i,
-    input beat_index_t       [NumClusters-1:0]                            sdat_beat_i
+    input beat_index_t       [NumClusters-1:0]                            sdat_beat_i,
+    input logic              [NumClusters-1:0][                      1:0] sdat_lane_i
 );
 
   localparam int unsigned NumIds = 2 * UsedEntries;
@@ -101,13 +102,28 @@ module slh_snoop_formal
     rst_n <= 1'b1;
   end
 
+  // Each beat of a cluster takes any one of its lanes, so the port's own lane
+  // and its replay lanes are all in the proof
+  logic         [NumSnoopLanes-1:0] lane_valid;
+  cluster_dat_t [NumSnoopLanes-1:0] lane_dat;
+
+  always_comb begin
+    for (int c = 0; c < NumClusters; c++) begin
+      for (int k = 0; k < ClusterSnoopLanes; k++) begin
+        lane_valid[c*ClusterSnoopLanes+k] = sdat_valid[c] &&
+            ((32'(sdat_lane_i[c]) < ClusterSnoopLanes) ? (32'(sdat_lane_i[c]) == k) : (k == 0));
+        lane_dat[c*ClusterSnoopLanes+k] = sdat[c];
+      end
+    end
+  end
+
   // Engine
-  logic      [NumClusters-1:0] data_valid;
-  snp_data_t [NumClusters-1:0] data;
-  logic                        done_valid;
-  snp_done_t                   done;
-  logic      [NumClusters-1:0] snp_valid;
-  home_snp_t [NumClusters-1:0] snp;
+  logic      [NumSnoopLanes-1:0] data_valid;
+  snp_data_t [NumSnoopLanes-1:0] data;
+  logic                          done_valid;
+  snp_done_t                     done;
+  logic      [  NumClusters-1:0] snp_valid;
+  home_snp_t [  NumClusters-1:0] snp;
 
   slh_snoop #(
       .PortDelay(PortDelay)
@@ -127,8 +143,8 @@ module slh_snoop_formal
       .snp_o             (snp),
       .srsp_valid_i      (srsp_valid),
       .srsp_i            (srsp),
-      .sdat_valid_i      (sdat_valid),
-      .sdat_i            (sdat),
+      .sdat_valid_i      (lane_valid),
+      .sdat_i            (lane_dat),
       .timeout_i         (Timeout),
       .timeout_valid_o   (),
       .timeout_clusters_o(),
@@ -139,19 +155,21 @@ module slh_snoop_formal
   );
 
   // Identifiers of this cycle
-  snoop_id_t                   open_id;
-  snoop_id_t                   done_id;
-  snoop_id_t [NumClusters-1:0] data_id;
-  logic      [NumClusters-1:0] rsp_snoop;
-  logic      [NumClusters-1:0] dat_snoop;
-  snoop_id_t [NumClusters-1:0] rsp_id;
-  snoop_id_t [NumClusters-1:0] dat_id;
+  snoop_id_t                     open_id;
+  snoop_id_t                     done_id;
+  snoop_id_t [NumSnoopLanes-1:0] data_id;
+  logic      [  NumClusters-1:0] rsp_snoop;
+  logic      [  NumClusters-1:0] dat_snoop;
+  snoop_id_t [  NumClusters-1:0] rsp_id;
+  snoop_id_t [  NumClusters-1:0] dat_id;
 
   always_comb begin
     open_id = {round.entry, round.back_inval};
     done_id = {done.entry, done.back_inval};
+    for (int l = 0; l < NumSnoopLanes; l++) begin
+      data_id[l] = {data[l].entry, data[l].back_inval};
+    end
     for (int c = 0; c < NumClusters; c++) begin
-      data_id[c]   = {data[c].entry, data[c].back_inval};
       rsp_snoop[c] = srsp_valid[c] && (srsp[c].kind == ClusterRspSnoop);
       dat_snoop[c] = sdat_valid[c] && (sdat[c].kind == ClusterDatSnoop);
       rsp_id[c]    = srsp[c].id[SnoopIdWidth-1:0];
@@ -202,8 +220,8 @@ module slh_snoop_formal
     for (int i = 0; i < NumIds; i++) begin
       opening[i] = round_valid_i && (open_id == snoop_id_t'(i));
       forwarded_now[i] = forwarded_q[i];
-      for (int c = 0; c < NumClusters; c++) begin
-        if (data_valid[c] && (data_id[c] == snoop_id_t'(i))) begin
+      for (int l = 0; l < NumSnoopLanes; l++) begin
+        if (data_valid[l] && (data_id[l] == snoop_id_t'(i))) begin
           forwarded_now[i] = forwarded_now[i] + count_t'(1);
         end
       end
@@ -344,12 +362,15 @@ module slh_snoop_formal
         end
       end
 
-      for (int c = 0; c < NumClusters; c++) begin
+      for (int l = 0; l < NumSnoopLanes; l++) begin
         // Owner data only for an open round
-        if (data_valid[c]) begin
-          assert (32'(data_id[c]) < NumIds);
-          assert (open_q[data_id[c]]);
+        if (data_valid[l]) begin
+          assert (32'(data_id[l]) < NumIds);
+          assert (open_q[data_id[l]]);
         end
+      end
+
+      for (int c = 0; c < NumClusters; c++) begin
         // A cluster never has two snoops of one identifier outstanding
         if (snp_valid[c]) begin
           assert (32'(snp[c].id) < NumIds);

@@ -3,8 +3,8 @@
 // The engine runs up to two snoop rounds per tracker entry, its own and its
 // back-invalidation, named by the 5-bit snoop identifier {entry, back_inval}.
 // A round is multicast to its target clusters, one response per cluster is
-// collected, and owner data is passed to the tracker beat by beat on one channel
-// per cluster. A per-round timer enforces the snoop contract: at expiry the late
+// collected, and owner data is passed to the tracker beat by beat on the lane it
+// came in on, three per cluster. A per-round timer enforces the snoop contract: at expiry the late
 // clusters are quarantined for that identifier until their answer arrives, and
 // the round finishes without them.
 module slh_snoop
@@ -26,18 +26,19 @@ module slh_snoop
     input logic       [  NumEntries-1:0][NumEntries-1:0] older_i,
 
     // Owner data and round completion to the tracker
-    output logic      [NumClusters-1:0] data_valid_o,
-    output snp_data_t [NumClusters-1:0] data_o,
-    output logic                        done_valid_o,
-    output snp_done_t                   done_o,
+    output logic      [NumSnoopLanes-1:0] data_valid_o,
+    output snp_data_t [NumSnoopLanes-1:0] data_o,
+    output logic                          done_valid_o,
+    output snp_done_t                     done_o,
 
     // Cluster side, through the port adapters
-    output logic         [NumClusters-1:0] snp_valid_o,
-    output home_snp_t    [NumClusters-1:0] snp_o,
-    input  logic         [NumClusters-1:0] srsp_valid_i,
-    input  cluster_rsp_t [NumClusters-1:0] srsp_i,
-    input  logic         [NumClusters-1:0] sdat_valid_i,
-    input  cluster_dat_t [NumClusters-1:0] sdat_i,
+    output logic         [  NumClusters-1:0] snp_valid_o,
+    output home_snp_t    [  NumClusters-1:0] snp_o,
+    input  logic         [  NumClusters-1:0] srsp_valid_i,
+    input  cluster_rsp_t [  NumClusters-1:0] srsp_i,
+    // Snoop data lanes, ClusterSnoopLanes per cluster in cluster order
+    input  logic         [NumSnoopLanes-1:0] sdat_valid_i,
+    input  cluster_dat_t [NumSnoopLanes-1:0] sdat_i,
 
     // Snoop contract in cycles
     input logic [7:0] timeout_i,
@@ -61,40 +62,44 @@ module slh_snoop
   localparam beat_count_t FullLine = beat_count_t'(BeatsPerLine);
 
   // Round state
-  logic          [  NumRounds-1:0]                active_q;
-  logic          [  NumRounds-1:0]                reported_q;
-  line_addr_t    [  NumRounds-1:0]                line_q;
-  cluster_mask_t [  NumRounds-1:0]                pending_q;
-  cluster_mask_t [  NumRounds-1:0]                answered_q;
-  cluster_mask_t [  NumRounds-1:0]                kept_q;
-  cluster_mask_t [  NumRounds-1:0]                timed_out_q;
-  logic          [  NumRounds-1:0]                data_expected_q;
-  logic          [  NumRounds-1:0]                pass_dirty_q;
-  cluster_mask_t [  NumRounds-1:0]                data_source_q;
-  beat_count_t   [  NumRounds-1:0]                beats_q;
-  logic          [  NumRounds-1:0][          8:0] timer_q;
+  logic          [    NumRounds-1:0]                active_q;
+  logic          [    NumRounds-1:0]                reported_q;
+  line_addr_t    [    NumRounds-1:0]                line_q;
+  cluster_mask_t [    NumRounds-1:0]                pending_q;
+  cluster_mask_t [    NumRounds-1:0]                answered_q;
+  cluster_mask_t [    NumRounds-1:0]                kept_q;
+  cluster_mask_t [    NumRounds-1:0]                timed_out_q;
+  logic          [    NumRounds-1:0]                data_expected_q;
+  logic          [    NumRounds-1:0]                pass_dirty_q;
+  cluster_mask_t [    NumRounds-1:0]                data_source_q;
+  beat_count_t   [    NumRounds-1:0]                beats_q;
+  logic          [    NumRounds-1:0][          8:0] timer_q;
 
   // Quarantine per cluster and identifier, with what is still owed by the late cluster
-  logic          [NumClusters-1:0][NumRounds-1:0] quarantine_q;
-  logic          [NumClusters-1:0][NumRounds-1:0] late_rsp_seen_q;
-  logic          [NumClusters-1:0][NumRounds-1:0] late_data_q;
-  beat_count_t   [NumClusters-1:0][NumRounds-1:0] late_beats_q;
+  logic          [  NumClusters-1:0][NumRounds-1:0] quarantine_q;
+  logic          [  NumClusters-1:0][NumRounds-1:0] late_rsp_seen_q;
+  logic          [  NumClusters-1:0][NumRounds-1:0] late_data_q;
+  beat_count_t   [  NumClusters-1:0][NumRounds-1:0] late_beats_q;
 
   // Decode of this cycle's arrivals
-  logic          [NumClusters-1:0]                rsp_snoop;
-  logic          [NumClusters-1:0]                dat_snoop;
-  logic          [NumClusters-1:0]                dat_counted;
-  snoop_id_t     [NumClusters-1:0]                rsp_id;
-  snoop_id_t     [NumClusters-1:0]                dat_id;
+  logic          [  NumClusters-1:0]                rsp_snoop;
+  logic          [NumSnoopLanes-1:0]                dat_snoop;
+  logic          [NumSnoopLanes-1:0]                dat_counted;
+  snoop_id_t     [  NumClusters-1:0]                rsp_id;
+  snoop_id_t     [NumSnoopLanes-1:0]                dat_id;
 
   always_comb begin
     for (int c = 0; c < NumClusters; c++) begin
       rsp_snoop[c] = srsp_valid_i[c] && (srsp_i[c].kind == ClusterRspSnoop);
-      dat_snoop[c] = sdat_valid_i[c] && (sdat_i[c].kind == ClusterDatSnoop);
       rsp_id[c] = srsp_i[c].id[SnoopIdWidth-1:0];
-      dat_id[c] = sdat_i[c].id[SnoopIdWidth-1:0];
-      dat_counted[c] = dat_snoop[c] && !quarantine_q[c][dat_id[c]] && active_q[dat_id[c]] &&
-          !reported_q[dat_id[c]];
+      for (int k = 0; k < ClusterSnoopLanes; k++) begin
+        dat_snoop[c*ClusterSnoopLanes+k] = sdat_valid_i[c*ClusterSnoopLanes+k] &&
+            (sdat_i[c*ClusterSnoopLanes+k].kind == ClusterDatSnoop);
+        dat_id[c*ClusterSnoopLanes+k] = sdat_i[c*ClusterSnoopLanes+k].id[SnoopIdWidth-1:0];
+        dat_counted[c*ClusterSnoopLanes+k] = dat_snoop[c*ClusterSnoopLanes+k] &&
+            !quarantine_q[c][dat_id[c*ClusterSnoopLanes+k]] &&
+            active_q[dat_id[c*ClusterSnoopLanes+k]] && !reported_q[dat_id[c*ClusterSnoopLanes+k]];
+      end
     end
   end
 
@@ -154,11 +159,17 @@ module slh_snoop
   cluster_mask_t report_late;
   logic [NumClusters-1:0] report_rsp;
   logic [NumClusters-1:0] report_dat;
+  logic [NumSnoopLanes-1:0] report_lane;
 
   always_comb begin
     for (int c = 0; c < NumClusters; c++) begin
       report_rsp[c] = report_valid && rsp_snoop[c] && (rsp_id[c] == report_id);
-      report_dat[c] = report_valid && dat_snoop[c] && (dat_id[c] == report_id);
+      report_dat[c] = 1'b0;
+      for (int k = 0; k < ClusterSnoopLanes; k++) begin
+        report_lane[c*ClusterSnoopLanes+k] = report_valid && dat_snoop[c*ClusterSnoopLanes+k] &&
+            (dat_id[c*ClusterSnoopLanes+k] == report_id);
+        report_dat[c] |= report_lane[c*ClusterSnoopLanes+k];
+      end
     end
   end
 
@@ -205,9 +216,12 @@ module slh_snoop
             data_source_q[rsp_id[c]][c] <= 1'b1;
           end
         end
-        if (dat_counted[c]) begin
-          beats_q[dat_id[c]] <= beats_q[dat_id[c]] + beat_count_t'(1);
-          data_source_q[dat_id[c]][c] <= 1'b1;
+        for (int k = 0; k < ClusterSnoopLanes; k++) begin
+          if (dat_counted[c*ClusterSnoopLanes+k]) begin
+            beats_q[dat_id[c*ClusterSnoopLanes+k]] <= beats_q[dat_id[c*ClusterSnoopLanes+k]] +
+                beat_count_t'(1);
+            data_source_q[dat_id[c*ClusterSnoopLanes+k]][c] <= 1'b1;
+          end
         end
       end
 
@@ -255,8 +269,11 @@ module slh_snoop
           late_rsp_seen_q[c][rsp_id[c]] <= 1'b1;
           late_data_q[c][rsp_id[c]] <= srsp_i[c].data;
         end
-        if (dat_snoop[c] && quarantine_q[c][dat_id[c]]) begin
-          late_beats_q[c][dat_id[c]] <= late_beats_q[c][dat_id[c]] + beat_count_t'(1);
+        for (int k = 0; k < ClusterSnoopLanes; k++) begin
+          if (dat_snoop[c*ClusterSnoopLanes+k] && quarantine_q[c][dat_id[c*ClusterSnoopLanes+k]]) begin
+            late_beats_q[c][dat_id[c*ClusterSnoopLanes+k]] <=
+                late_beats_q[c][dat_id[c*ClusterSnoopLanes+k]] + beat_count_t'(1);
+          end
         end
 
         for (int r = 0; r < NumRounds; r++) begin
@@ -306,13 +323,16 @@ module slh_snoop
       data_o <= '0;
     end else begin
       for (int c = 0; c < NumClusters; c++) begin
-        data_valid_o[c] <= dat_counted[c] && !report_dat[c];
-        data_o[c].entry <= dat_id[c][SnoopIdWidth-1:1];
-        data_o[c].back_inval <= dat_id[c][0];
-        data_o[c].pass_dirty <= pass_dirty_q[dat_id[c]] ||
-            (rsp_snoop[c] && (rsp_id[c] == dat_id[c]) && srsp_i[c].pass_dirty);
-        data_o[c].beat <= sdat_i[c].beat;
-        data_o[c].data <= sdat_i[c].data;
+        for (int k = 0; k < ClusterSnoopLanes; k++) begin
+          data_valid_o[c*ClusterSnoopLanes+k] <= dat_counted[c*ClusterSnoopLanes+k] &&
+              !report_lane[c*ClusterSnoopLanes+k];
+          data_o[c*ClusterSnoopLanes+k].entry <= dat_id[c*ClusterSnoopLanes+k][SnoopIdWidth-1:1];
+          data_o[c*ClusterSnoopLanes+k].back_inval <= dat_id[c*ClusterSnoopLanes+k][0];
+          data_o[c*ClusterSnoopLanes+k].pass_dirty <= pass_dirty_q[dat_id[c*ClusterSnoopLanes+k]] ||
+              (rsp_snoop[c] && (rsp_id[c] == dat_id[c*ClusterSnoopLanes+k]) && srsp_i[c].pass_dirty);
+          data_o[c*ClusterSnoopLanes+k].beat <= sdat_i[c*ClusterSnoopLanes+k].beat;
+          data_o[c*ClusterSnoopLanes+k].data <= sdat_i[c*ClusterSnoopLanes+k].data;
+        end
       end
     end
   end
@@ -357,20 +377,34 @@ module slh_snoop
 
   // Checks
   logic [NumClusters-1:0] rsp_unexpected;
-  logic [NumClusters-1:0] dat_unexpected;
+  logic [NumSnoopLanes-1:0] dat_unexpected;
+  logic lanes_share_round;
 
   always_comb begin
     for (int c = 0; c < NumClusters; c++) begin
       rsp_unexpected[c] = rsp_snoop[c] && !quarantine_q[c][rsp_id[c]] &&
           !(active_q[rsp_id[c]] && pending_q[rsp_id[c]][c]);
-      dat_unexpected[c] = dat_snoop[c] && !quarantine_q[c][dat_id[c]] &&
-          !(active_q[dat_id[c]] && !reported_q[dat_id[c]]);
+      for (int k = 0; k < ClusterSnoopLanes; k++) begin
+        dat_unexpected[c*ClusterSnoopLanes+k] = dat_snoop[c*ClusterSnoopLanes+k] &&
+            !quarantine_q[c][dat_id[c*ClusterSnoopLanes+k]] &&
+            !(active_q[dat_id[c*ClusterSnoopLanes+k]] && !reported_q[dat_id[c*ClusterSnoopLanes+k]]);
+      end
+    end
+    lanes_share_round = 1'b0;
+    for (int a = 0; a < NumSnoopLanes; a++) begin
+      for (int b = a + 1; b < NumSnoopLanes; b++) begin
+        lanes_share_round |= dat_counted[a] && dat_counted[b] && (dat_id[a] == dat_id[b]);
+        if ((a / ClusterSnoopLanes) == (b / ClusterSnoopLanes)) begin
+          lanes_share_round |= dat_snoop[a] && dat_snoop[b] && (dat_id[a] == dat_id[b]);
+        end
+      end
     end
   end
 
   `SLH_ASSERT(NewRoundIdFree, round_valid_i |-> !active_q[new_id] || reported_q[new_id])
   `SLH_ASSERT(NoUnexpectedResponse, rsp_unexpected == '0)
   `SLH_ASSERT(NoUnexpectedData, dat_unexpected == '0)
+  `SLH_ASSERT(OneLanePerRound, !lanes_share_round)
   `SLH_ASSERT(OneDataSourcePerRound, report_valid |-> $countones(data_source_q[report_id]) <= 1)
   `SLH_ASSERT(
       DataOnlyWhenAnnounced,
@@ -379,8 +413,11 @@ module slh_snoop
 
   // A counted beat reaches the tracker unless its round reports in that cycle.
   // A round that finished but waits behind another report still takes beats.
+  for (genvar l = 0; l < NumSnoopLanes; l++) begin : gen_lane_checks
+    `SLH_ASSERT(CountedBeatForwarded, dat_counted[l] && !report_lane[l] |=> data_valid_o[l])
+  end
+
   for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster_checks
-    `SLH_ASSERT(CountedBeatForwarded, dat_counted[c] && !report_dat[c] |=> data_valid_o[c])
 
     // Quarantine ends once the late answer and its beats are in
     for (genvar r = 0; r < NumRounds; r++) begin : gen_pair_checks

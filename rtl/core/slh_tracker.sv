@@ -49,14 +49,14 @@ module slh_tracker
     input  txn_id_t    [NumRequesters-1:0] compack_txn_id_i,
 
     // Snoop engine
-    output logic                           round_valid_o,
-    output snp_round_t                     round_o,
-    output logic        [2*NumEntries-1:0] round_urgent_o,
-    output entry_mask_t [2*NumEntries-1:0] round_age_o,
-    input  logic        [ NumClusters-1:0] snp_data_valid_i,
-    input  snp_data_t   [ NumClusters-1:0] snp_data_i,
-    input  logic                           snp_done_valid_i,
-    input  snp_done_t                      snp_done_i,
+    output logic                            round_valid_o,
+    output snp_round_t                      round_o,
+    output logic        [ 2*NumEntries-1:0] round_urgent_o,
+    output entry_mask_t [ 2*NumEntries-1:0] round_age_o,
+    input  logic        [NumSnoopLanes-1:0] snp_data_valid_i,
+    input  snp_data_t   [NumSnoopLanes-1:0] snp_data_i,
+    input  logic                            snp_done_valid_i,
+    input  snp_done_t                       snp_done_i,
 
     // Lookup pipeline
     output logic                         lookup_req_valid_o,

@@ -89,8 +89,8 @@ module slh_tracker_entry
     output logic                         bi_round_req_o,
     output snp_round_t                   bi_round_o,
     input  logic                         bi_round_grant_i,
-    input  logic       [NumClusters-1:0] snp_data_valid_i,
-    input  snp_data_t  [NumClusters-1:0] snp_data_i,
+    input  logic       [NumSnoopLanes-1:0] snp_data_valid_i,
+    input  snp_data_t  [NumSnoopLanes-1:0] snp_data_i,
     input  logic                         snp_done_valid_i,
     input  snp_done_t                    snp_done_i,
 

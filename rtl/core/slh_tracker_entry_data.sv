@@ -26,9 +26,9 @@ module slh_tracker_entry_data
     input line_t      buf_data_i,
     input line_strb_t buf_strb_i,
 
-    // Snoop data of every cluster
-    input logic      [NumClusters-1:0] snp_data_valid_i,
-    input snp_data_t [NumClusters-1:0] snp_data_i,
+    // Snoop data of every lane
+    input logic      [NumSnoopLanes-1:0] snp_data_valid_i,
+    input snp_data_t [NumSnoopLanes-1:0] snp_data_i,
 
     // SLC read data and DRAM beats for this entry
     input logic        slc_valid_i,
@@ -65,20 +65,20 @@ module slh_tracker_entry_data
   line_t                         snoop_line_now;
   line_t                         bi_line_now;
 
-  // Snoop beats for this entry, at most one cluster per round
+  // Snoop beats for this entry, at most one lane per round
   always_comb begin
     snoop_beat_now = '0;
     bi_beat_now = '0;
     snoop_line_now = '0;
     bi_line_now = '0;
-    for (int c = 0; c < NumClusters; c++) begin
-      if (snp_data_valid_i[c] && (snp_data_i[c].entry == ThisEntry)) begin
-        if (snp_data_i[c].back_inval) begin
-          bi_beat_now[snp_data_i[c].beat] = 1'b1;
-          bi_line_now[BeatWidth*snp_data_i[c].beat+:BeatWidth] = snp_data_i[c].data;
+    for (int l = 0; l < NumSnoopLanes; l++) begin
+      if (snp_data_valid_i[l] && (snp_data_i[l].entry == ThisEntry)) begin
+        if (snp_data_i[l].back_inval) begin
+          bi_beat_now[snp_data_i[l].beat] = 1'b1;
+          bi_line_now[BeatWidth*snp_data_i[l].beat+:BeatWidth] = snp_data_i[l].data;
         end else begin
-          snoop_beat_now[snp_data_i[c].beat] = 1'b1;
-          snoop_line_now[BeatWidth*snp_data_i[c].beat+:BeatWidth] = snp_data_i[c].data;
+          snoop_beat_now[snp_data_i[l].beat] = 1'b1;
+          snoop_line_now[BeatWidth*snp_data_i[l].beat+:BeatWidth] = snp_data_i[l].data;
         end
       end
     end

@@ -36,6 +36,13 @@ package slh_pkg;
   localparam int unsigned FirstHnIoRequester = 4;
   localparam int unsigned MaintRequester = 8;
 
+  // Write-back line buffers of a cluster port. Snoop data reaches the engine on
+  // one lane for the cluster's own beats and one lane per buffer for crossing
+  // replays, so a replay never waits for the data channel.
+  localparam int unsigned ClusterWbBuffers = 2;
+  localparam int unsigned ClusterSnoopLanes = 1 + ClusterWbBuffers;
+  localparam int unsigned NumSnoopLanes = NumClusters * ClusterSnoopLanes;
+
   typedef logic [RequesterIdWidth-1:0] requester_t;
   typedef logic [NumClusters-1:0] cluster_mask_t;
   typedef logic [NumRequesters-1:0] requester_mask_t;

@@ -52,22 +52,22 @@ module slh_cluster_port
     output txn_id_t    compack_txn_id_o,
 
     // Snoop engine
-    input  logic          snp_valid_i,
-    input  home_snp_t     snp_i,
-    output logic          srsp_valid_o,
-    output cluster_rsp_t  srsp_o,
-    output logic          sdat_valid_o,
-    output cluster_dat_t  sdat_o,
-    input  logic          timeout_valid_i,
-    input  cluster_mask_t timeout_clusters_i,
-    input  snoop_id_t     timeout_id_i
+    input  logic                                  snp_valid_i,
+    input  home_snp_t                             snp_i,
+    output logic                                  srsp_valid_o,
+    output cluster_rsp_t                          srsp_o,
+    output logic          [ClusterSnoopLanes-1:0] sdat_valid_o,
+    output cluster_dat_t  [ClusterSnoopLanes-1:0] sdat_o,
+    input  logic                                  timeout_valid_i,
+    input  cluster_mask_t                         timeout_clusters_i,
+    input  snoop_id_t                             timeout_id_i
 );
 
 
   `include "slh_assert.svh"
 
   localparam int unsigned RequestSlots = 4;
-  localparam int unsigned LineBuffers = 2;
+  localparam int unsigned LineBuffers = ClusterWbBuffers;
   localparam int unsigned MaxHomeCredits = 15;
   localparam int unsigned NumTxnIds = 2 ** TxnIdWidth;
   localparam int unsigned SlotCountWidth = $clog2(RequestSlots + 1);

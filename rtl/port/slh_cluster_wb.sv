@@ -3,14 +3,15 @@
 // We keep the data of each WriteBackFull and WriteCleanFull in a line buffer
 // until the tracker reads it, and check every snoop response without data
 // against these buffers by the line of its snoop. A crossing is answered in
-// place with the buffered line as snoop data once its first beat is in, while
-// the cluster's own snoop data waits in a short queue so transfers stay whole.
-// A crossing supersedes its write-back only while its round is in time, so a
-// timed-out round never takes the only copy of a dirty line with it.
+// place, in the cycle of the plain answer, and each buffer replays its line on
+// a snoop data lane of its own as the beats come in, so the cluster's own
+// snoop data and other crossings never hold it up. A crossing supersedes its
+// write-back only while its round is in time, so a timed-out round never takes
+// the only copy of a dirty line with it.
 module slh_cluster_wb
   import slh_pkg::*;
 #(
-    parameter int unsigned LineBuffers = 2
+    parameter int unsigned LineBuffers = ClusterWbBuffers
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,18 +46,18 @@ module slh_cluster_wb
     input  logic       release_valid_i,
     input  txn_id_t    release_txn_id_i,
 
-    // Snoop engine
-    output logic         srsp_valid_o,
-    output cluster_rsp_t srsp_o,
-    output logic         sdat_valid_o,
-    output cluster_dat_t sdat_o
+    // Snoop engine: the cluster's own snoop data on lane 0, and the replay of
+    // buffer b on lane b + 1
+    output logic                         srsp_valid_o,
+    output cluster_rsp_t                 srsp_o,
+    output logic         [LineBuffers:0] sdat_valid_o,
+    output cluster_dat_t [LineBuffers:0] sdat_o
 );
 
   `include "slh_assert.svh"
 
   localparam int unsigned NumSnoopIds = 2 ** SnoopIdWidth;
   localparam int unsigned BeatCountWidth = BeatIndexWidth + 1;
-  localparam int unsigned DeferDepth = BeatsPerLine;
 
   localparam int unsigned BufferWidth = (LineBuffers > 1) ? $clog2(LineBuffers) : 1;
 
@@ -66,34 +67,33 @@ module slh_cluster_wb
   localparam beat_count_t FullLine = beat_count_t'(BeatsPerLine);
 
   // Line buffers
-  logic         [LineBuffers-1:0]                   in_use_q;
-  logic         [LineBuffers-1:0]                   consumed_q;
-  logic         [LineBuffers-1:0]                   superseded_q;
-  txn_id_t      [LineBuffers-1:0]                   txn_id_q;
-  line_addr_t   [LineBuffers-1:0]                   line_q;
-  beat_count_t  [LineBuffers-1:0]                   beats_q;
-  beat_t        [LineBuffers-1:0][BeatsPerLine-1:0] data_q;
+  logic        [LineBuffers-1:0]                   in_use_q;
+  logic        [LineBuffers-1:0]                   consumed_q;
+  logic        [LineBuffers-1:0]                   superseded_q;
+  txn_id_t     [LineBuffers-1:0]                   txn_id_q;
+  line_addr_t  [LineBuffers-1:0]                   line_q;
+  beat_count_t [LineBuffers-1:0]                   beats_q;
+  beat_t       [LineBuffers-1:0][BeatsPerLine-1:0] data_q;
 
-  // Held snoop responses, one per buffer
-  logic         [LineBuffers-1:0]                   hold_q;
-  snoop_id_t    [LineBuffers-1:0]                   hold_id_q;
-  cache_state_e [LineBuffers-1:0]                   hold_state_q;
-  logic         [LineBuffers-1:0]                   hold_dirty_q;
+  // Replays in progress, one per buffer, and the round each one answers
+  logic        [LineBuffers-1:0]                   replay_q;
+  snoop_id_t   [LineBuffers-1:0]                   replay_id_q;
+  beat_count_t [LineBuffers-1:0]                   replay_beat_q;
 
   // Invalidating crossings whose round may still time out
-  logic         [LineBuffers-1:0]                   crossed_q;
+  logic        [LineBuffers-1:0]                   crossed_q;
 
   // Lines of the snoops sent to the cluster
-  line_addr_t                                       snoop_line_q  [NumSnoopIds];
-  snp_opcode_e                                      snoop_opcode_q[NumSnoopIds];
+  line_addr_t                                      snoop_line_q  [NumSnoopIds];
+  snp_opcode_e                                     snoop_opcode_q[NumSnoopIds];
 
   // Identifiers whose last round to this cluster timed out
-  logic         [NumSnoopIds-1:0]                   timed_out_q;
+  logic        [NumSnoopIds-1:0]                   timed_out_q;
 
   // Allocation
-  logic         [LineBuffers-1:0]                   live;
-  buffer_t                                          alloc_buffer;
-  buffer_t                                          read_buffer;
+  logic        [LineBuffers-1:0]                   live;
+  buffer_t                                         alloc_buffer;
+  buffer_t                                         read_buffer;
 
   always_comb begin
     alloc_buffer = '0;
@@ -161,7 +161,6 @@ module slh_cluster_wb
   logic       [LineBuffers-1:0] cross_match;
   logic       [LineBuffers-1:0] cross_capture;
   logic                         crossing;
-  logic                         forward_rsp;
 
   assign rsp_snoop_id = rsp_i.id[SnoopIdWidth-1:0];
   assign rsp_line = snoop_line_q[rsp_snoop_id];
@@ -180,171 +179,67 @@ module slh_cluster_wb
 
   assign crossing = rsp_snoop && !rsp_i.data && !rsp_late && (cross_match != '0);
   assign cross_capture = crossing ? cross_match : '0;
-  assign forward_rsp = rsp_snoop && !crossing;
 
-  // Replay of a buffered line as snoop data
-  logic                                    replay_q;
-  buffer_t                                 replay_buf_q;
-  snoop_id_t                               replay_id_q;
-  beat_count_t                             replay_beat_q;
-  logic         [         LineBuffers-1:0] release_ready;
-  logic         [         LineBuffers-1:0] cross_ready;
-  logic                                    channel_free;
-  logic                                    release_held;
-  logic                                    release_now;
-  logic                                    release_valid;
-  buffer_t                                 held_buf;
-  buffer_t                                 cross_buf;
-  buffer_t                                 release_buf;
-  snoop_id_t                               release_id;
-  cache_state_e                            release_state;
-  logic                                    release_dirty;
-  logic                                    replay_active;
-  buffer_t                                 replay_buf;
-  snoop_id_t                               replay_id;
-  beat_count_t                             replay_beat;
-  logic                                    replay_emit;
-  logic                                    replay_last;
-
-  // Cluster snoop data that arrives during a replay is deferred
-  logic                                    snoop_beat;
-  logic                                    transfer_open_q;
-  logic                                    defer_push;
-  logic                                    defer_ready;
-  logic                                    defer_valid;
-  logic                                    defer_pop;
-  cluster_dat_t                            defer_head;
-  logic         [$clog2(DeferDepth+1)-1:0] defer_count;
-
-  assign snoop_beat = dat_valid_i && (dat_i.kind == ClusterDatSnoop);
+  // Replays. A buffer sends beat k once it holds it, from the cycle of the
+  // crossing on, so a beat still on its way follows one cycle after it lands.
+  logic [LineBuffers-1:0] replay_active;
+  logic [LineBuffers-1:0] replay_emit;
+  logic [LineBuffers-1:0] replay_last;
+  beat_count_t [LineBuffers-1:0] replay_beat;
+  snoop_id_t [LineBuffers-1:0] replay_id;
 
   always_comb begin
     for (int b = 0; b < LineBuffers; b++) begin
-      release_ready[b] = hold_q[b] && (beats_q[b] != '0);
-      cross_ready[b]   = cross_match[b] && live[b] && (beats_q[b] != '0);
+      replay_active[b] = replay_q[b] || cross_capture[b];
+      replay_beat[b] = replay_q[b] ? replay_beat_q[b] : '0;
+      replay_id[b] = replay_q[b] ? replay_id_q[b] : rsp_snoop_id;
+      replay_emit[b] = replay_active[b] && in_use_q[b] && (beats_q[b] > replay_beat[b]);
+      replay_last[b] = replay_emit[b] && (replay_beat[b] == FullLine - 1'b1);
     end
   end
-
-  always_comb begin
-    held_buf  = '0;
-    cross_buf = '0;
-    for (int b = LineBuffers - 1; b >= 0; b--) begin
-      if (release_ready[b]) begin
-        held_buf = buffer_t'(b);
-      end
-      if (cross_match[b]) begin
-        cross_buf = buffer_t'(b);
-      end
-    end
-  end
-
-  // A replay starts only between transfers of the cluster and in a cycle with
-  // no snoop response to pass on, so the converted response has the channel.
-  // A crossing whose first beat is already buffered goes out in the cycle it
-  // is found, in place of the answer, so the port adds no cycle to it.
-  assign channel_free = !replay_q && !defer_valid && !snoop_beat && !transfer_open_q;
-  assign release_held = (release_ready != '0) && !forward_rsp && channel_free;
-  assign release_now = crossing && ((cross_match & cross_ready) != '0) && !release_held && channel_free;
-  assign release_valid = release_held || release_now;
-
-  always_comb begin
-    if (release_held) begin
-      release_buf   = held_buf;
-      release_id    = hold_id_q[held_buf];
-      release_state = hold_state_q[held_buf];
-      release_dirty = hold_dirty_q[held_buf];
-    end else begin
-      release_buf   = cross_buf;
-      release_id    = rsp_snoop_id;
-      release_state = rsp_i.state;
-      release_dirty = rsp_invalidating;
-    end
-  end
-
-  assign replay_active = replay_q || release_valid;
-  assign replay_buf = replay_q ? replay_buf_q : release_buf;
-  assign replay_id = replay_q ? replay_id_q : release_id;
-  assign replay_beat = replay_q ? replay_beat_q : '0;
-  assign replay_emit = replay_active && (beats_q[replay_buf] > replay_beat);
-  assign replay_last = replay_emit && (replay_beat == FullLine - 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      replay_q <= 1'b0;
-      replay_buf_q <= '0;
+      replay_q <= '0;
       replay_id_q <= '0;
       replay_beat_q <= '0;
     end else begin
-      if (release_valid) begin
-        replay_buf_q <= release_buf;
-        replay_id_q  <= release_id;
-      end
-      if (replay_last) begin
-        replay_q <= 1'b0;
-        replay_beat_q <= '0;
-      end else if (replay_emit) begin
-        replay_q <= 1'b1;
-        replay_beat_q <= replay_beat + 1'b1;
+      for (int b = 0; b < LineBuffers; b++) begin
+        if (cross_capture[b]) begin
+          replay_id_q[b] <= rsp_snoop_id;
+        end
+        if (replay_last[b]) begin
+          replay_q[b] <= 1'b0;
+          replay_beat_q[b] <= '0;
+        end else if (replay_active[b]) begin
+          replay_q[b] <= 1'b1;
+          replay_beat_q[b] <= replay_beat[b] + beat_count_t'(replay_emit[b]);
+        end
       end
     end
   end
 
-  // Deferred snoop data
-  assign defer_push = snoop_beat && (replay_active || defer_valid);
-  assign defer_pop  = defer_valid && !replay_active;
-
-  slh_fifo #(
-      .DEPTH             (DeferDepth),
-      .payload_t         (cluster_dat_t),
-      .INPUT_STABLE_CHECK(1'b0)
-  ) u_defer (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (defer_push),
-      .in_ready_o (defer_ready),
-      .in_data_i  (dat_i),
-      .out_valid_o(defer_valid),
-      .out_ready_i(defer_pop),
-      .out_data_o (defer_head),
-      .count_o    (defer_count)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      transfer_open_q <= 1'b0;
-    end else if (snoop_beat) begin
-      transfer_open_q <= dat_i.beat != beat_index_t'(BeatsPerLine - 1);
-    end
-  end
-
-  // Outputs to the snoop engine
+  // Outputs to the snoop engine. A crossing turns the cluster's answer into
+  // one with data in the same cycle.
   always_comb begin
-    srsp_valid_o = forward_rsp;
+    srsp_valid_o = rsp_snoop;
     srsp_o = rsp_i;
-    if (release_valid) begin
-      srsp_valid_o = 1'b1;
-      srsp_o.kind = ClusterRspSnoop;
-      srsp_o.id = txn_id_t'(release_id);
-      srsp_o.state = release_state;
+    if (crossing) begin
       srsp_o.data = 1'b1;
-      srsp_o.pass_dirty = release_dirty;
+      srsp_o.pass_dirty = rsp_invalidating;
     end
   end
 
   always_comb begin
-    sdat_valid_o = 1'b0;
-    sdat_o = dat_i;
-    if (replay_active) begin
-      sdat_valid_o = replay_emit;
-      sdat_o.kind = ClusterDatSnoop;
-      sdat_o.id = txn_id_t'(replay_id);
-      sdat_o.beat = beat_index_t'(replay_beat);
-      sdat_o.data = data_q[replay_buf][beat_index_t'(replay_beat)];
-    end else if (defer_valid) begin
-      sdat_valid_o = 1'b1;
-      sdat_o = defer_head;
-    end else begin
-      sdat_valid_o = snoop_beat;
+    sdat_valid_o[0] = dat_valid_i && (dat_i.kind == ClusterDatSnoop);
+    sdat_o[0] = dat_i;
+    for (int b = 0; b < LineBuffers; b++) begin
+      sdat_valid_o[b+1] = replay_emit[b];
+      sdat_o[b+1] = '0;
+      sdat_o[b+1].kind = ClusterDatSnoop;
+      sdat_o[b+1].id = txn_id_t'(replay_id[b]);
+      sdat_o[b+1].beat = beat_index_t'(replay_beat[b]);
+      sdat_o[b+1].data = data_q[b][beat_index_t'(replay_beat[b])];
     end
   end
 
@@ -358,7 +253,7 @@ module slh_cluster_wb
   // replayed line was dropped, so the write-back must write it after all
   always_comb begin
     for (int b = 0; b < LineBuffers; b++) begin
-      revoke[b] = crossed_q[b] && timeout_valid_i && (timeout_id_i == hold_id_q[b]);
+      revoke[b] = crossed_q[b] && timeout_valid_i && (timeout_id_i == replay_id_q[b]);
     end
   end
 
@@ -367,8 +262,7 @@ module slh_cluster_wb
       read_hit[b] = buf_read_i && (buf_index_i == buf_index_t'(b));
       release_hit[b] = release_valid_i && in_use_q[b] && !consumed_q[b]
                      && (txn_id_q[b] == release_txn_id_i);
-      free[b] = in_use_q[b] && consumed_q[b] && !hold_q[b]
-              && !(replay_q && (replay_buf_q == buffer_t'(b)));
+      free[b] = in_use_q[b] && consumed_q[b] && !replay_q[b];
     end
   end
 
@@ -380,10 +274,6 @@ module slh_cluster_wb
       txn_id_q <= '0;
       line_q <= '0;
       beats_q <= '0;
-      hold_q <= '0;
-      hold_id_q <= '0;
-      hold_state_q <= {LineBuffers{StateI}};
-      hold_dirty_q <= '0;
       crossed_q <= '0;
     end else begin
       for (int b = 0; b < LineBuffers; b++) begin
@@ -396,18 +286,9 @@ module slh_cluster_wb
         if (write_target[b]) begin
           beats_q[b] <= beats_q[b] + 1'b1;
         end
-        if (cross_capture[b]) begin
-          hold_q[b] <= !release_now;
-          hold_id_q[b] <= rsp_snoop_id;
-          hold_state_q[b] <= rsp_i.state;
-          hold_dirty_q[b] <= rsp_invalidating;
-          if (rsp_invalidating) begin
-            superseded_q[b] <= 1'b1;
-            crossed_q[b] <= 1'b1;
-          end
-        end
-        if (release_valid && (release_buf == buffer_t'(b))) begin
-          hold_q[b] <= 1'b0;
+        if (cross_capture[b] && rsp_invalidating) begin
+          superseded_q[b] <= 1'b1;
+          crossed_q[b] <= 1'b1;
         end
         if (revoke[b]) begin
           superseded_q[b] <= 1'b0;
@@ -415,7 +296,7 @@ module slh_cluster_wb
         end
 
         // A new snoop with the same identifier means the crossing's round is over
-        if (snp_valid_i && (snp_i.id == hold_id_q[b]) && !cross_capture[b]) begin
+        if (snp_valid_i && (snp_i.id == replay_id_q[b]) && !cross_capture[b]) begin
           crossed_q[b] <= 1'b0;
         end
       end
@@ -481,6 +362,7 @@ module slh_cluster_wb
 
   // Checks
   `SLH_ASSERT_INIT(buffers_fit_index, LineBuffers <= 2 ** BufIndexWidth)
+  `SLH_ASSERT_INIT(lanes_match_package, LineBuffers == ClusterWbBuffers)
   `SLH_ASSERT(alloc_has_room, alloc_valid_i |-> !in_use_q[alloc_buffer])
   `SLH_ASSERT(write_beat_has_buffer, write_beat |-> $onehot(write_target))
   `SLH_ASSERT(write_beat_in_order, write_beat |-> dat_i.beat == expected_beat)
@@ -489,14 +371,8 @@ module slh_cluster_wb
       buf_read_i |-> in_use_q[read_buffer] && !consumed_q[read_buffer] && (beats_q[read_buffer] == FullLine))
   `SLH_ASSERT(one_live_writeback_per_line, alloc_valid_i |-> !alloc_line_clash)
   `SLH_ASSERT(one_crossing_per_buffer, crossing |-> $onehot(cross_match)
-                                       && ((cross_match & hold_q) == '0))
-  `SLH_ASSERT(defer_never_full, defer_push |-> defer_ready)
-  `SLH_ASSERT(defer_holds_less_than_line, 32'(defer_count) < DeferDepth)
+                                       && ((cross_match & replay_q) == '0))
   `SLH_ASSERT(read_index_in_range, buf_read_i |-> 32'(buf_index_i) < LineBuffers)
-  `SLH_ASSERT(replay_buffer_held, replay_q |-> in_use_q[replay_buf_q])
-  `SLH_ASSERT(one_sdat_source, !(replay_emit && defer_pop))
-  `SLH_ASSERT(release_in_place_on_match,
-              release_now |-> cross_match[release_buf] && !hold_q[release_buf])
   `SLH_ASSERT(late_answer_not_crossed, rsp_snoop && rsp_late |-> !crossing)
   `SLH_ASSERT(crossing_supersedes, (crossed_q & ~superseded_q) == '0)
   `SLH_ASSERT(timeout_before_read, (revoke & consumed_q) == '0)
@@ -504,14 +380,36 @@ module slh_cluster_wb
   `SLH_ASSERT(timeout_not_with_snoop, timeout_valid_i && snp_valid_i |-> snp_i.id != timeout_id_i)
   `SLH_ASSERT_KNOWN(alloc_valid_known, alloc_valid_i)
   `SLH_ASSERT_KNOWN(read_known, buf_read_i)
+
+  // A crossing in time is answered in its own cycle, and its replay sends a
+  // beat in every cycle after the beat is buffered, whatever the other lanes do
+  for (genvar b = 0; b < LineBuffers; b++) begin : gen_replay_checks
+    `SLH_ASSERT(crossing_answered_in_place,
+                cross_capture[b] |-> srsp_valid_o && srsp_o.data && (srsp_o.id == rsp_i.id))
+    `SLH_ASSERT(replay_keeps_pace,
+                replay_q[b] && (beats_q[b] > replay_beat_q[b]) |-> sdat_valid_o[b+1])
+    `SLH_ASSERT(replay_buffer_held, replay_q[b] |-> in_use_q[b])
+  end
+
   `SLH_COVER(crossing_invalidating, crossing && rsp_invalidating)
   `SLH_COVER(crossing_shared, crossing && !rsp_invalidating)
   `SLH_COVER(crossing_while_arriving, crossing && ((cross_match & complete_o) == '0))
-  `SLH_COVER(replay_deferred_data, defer_push)
   `SLH_COVER(late_answer_meets_writeback,
              rsp_snoop && rsp_late && !rsp_i.data && (cross_match != '0))
   `SLH_COVER(crossing_revoked, revoke != '0)
-  `SLH_COVER(crossing_in_place, release_now)
-  `SLH_COVER(crossing_held, crossing && !release_now)
+`ifdef SLH_ASSERTS_ON
+  logic own_transfer_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_transfer_open_q <= 1'b0;
+    end else if (sdat_valid_o[0]) begin
+      own_transfer_open_q <= dat_i.beat != beat_index_t'(BeatsPerLine - 1);
+    end
+  end
+
+  `SLH_COVER(crossing_beside_own_data, crossing && (own_transfer_open_q || sdat_valid_o[0]))
+`endif
+  `SLH_COVER(crossing_beside_replay, crossing && ((replay_q & ~cross_match) != '0))
 
 endmodule

@@ -80,16 +80,16 @@ module slh_hn_top
 
   localparam build_e Build = BuildHn;
 
-  slh_top_pkg::cluster_in_t                    cluster_in;
-  slh_top_pkg::cluster_out_t                   cluster_out;
+  slh_top_pkg::cluster_in_t                      cluster_in;
+  slh_top_pkg::cluster_out_t                     cluster_out;
 
   // Snoop channels between the engine and the cluster ports
-  logic                      [NumClusters-1:0] snp_valid;
-  home_snp_t                 [NumClusters-1:0] snp;
-  logic                      [NumClusters-1:0] srsp_valid;
-  cluster_rsp_t              [NumClusters-1:0] srsp;
-  logic                      [NumClusters-1:0] sdat_valid;
-  cluster_dat_t              [NumClusters-1:0] sdat;
+  logic                      [  NumClusters-1:0] snp_valid;
+  home_snp_t                 [  NumClusters-1:0] snp;
+  logic                      [  NumClusters-1:0] srsp_valid;
+  cluster_rsp_t              [  NumClusters-1:0] srsp;
+  logic                      [NumSnoopLanes-1:0] sdat_valid;
+  cluster_dat_t              [NumSnoopLanes-1:0] sdat;
 
   assign cluster_in.snoop_sent = snp_valid;
 
@@ -137,8 +137,8 @@ module slh_hn_top
         .snp_i               (snp[c]),
         .srsp_valid_o        (srsp_valid[c]),
         .srsp_o              (srsp[c]),
-        .sdat_valid_o        (sdat_valid[c]),
-        .sdat_o              (sdat[c]),
+        .sdat_valid_o        (sdat_valid[c*ClusterSnoopLanes+:ClusterSnoopLanes]),
+        .sdat_o              (sdat[c*ClusterSnoopLanes+:ClusterSnoopLanes]),
         .timeout_valid_i     (cluster_in.snoop_timeout_valid),
         .timeout_clusters_i  (cluster_in.snoop_log.clusters),
         .timeout_id_i        (cluster_in.snoop_log.id)
