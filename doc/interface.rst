@@ -887,7 +887,8 @@ This holds whatever else the cluster is doing. The port replays each
 write-back buffer on a path of its own toward the engine, beside the path of
 the cluster's own snoop data, so a crossing answered in ``t + 24`` is still
 in time when the cluster's own snoop data is on the data channel in that
-cycle, or when the port is replaying another crossing of the same cluster.
+cycle, or when the port is replaying another crossing of the same cluster. For the same reason a replay never holds back the cluster's own snoop
+data.
 
 Write-back crossing
 ~~~~~~~~~~~~~~~~~~~
