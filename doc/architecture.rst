@@ -275,6 +275,13 @@ round has a timer for the 24-cycle snoop contract. A cluster that misses it
 is logged and left out, and the requester gets an error instead of a
 possibly stale line.
 
+The engine reports one finished round per cycle to the tracker, and the
+round's data goes to the requester only after that report. Rounds that
+finish together are therefore reported through the class arbiter, with the
+class and age of the round's issue (time-critical first, then the oldest
+admission), so a best-effort line cannot take the requester's data channel
+ahead of a time-critical line that was ready in the same cycle.
+
 The round passes one register on each side of the cluster. A round leaves
 the tracker's round arbiter in the cycle of its grant and is registered in
 the engine, which drives the snoop pins straight from that register. We keep
@@ -297,7 +304,11 @@ The timer is set at the pins and allows for the cluster port's fixed stages.
 When an answer without data crosses a buffered write-back, the port sends
 the converted answer in the cycle it would have passed the plain one and
 replays the line behind it, so an answer in the last cycle of the contract
-still completes in time. The engine reports every timeout to the cluster
+still completes in time. Each of the port's two write-back buffers replays
+on a snoop data lane of its own, and the cluster's own snoop data has a
+third, so a crossing never waits for the data channel. Two crossings and
+an own transfer can be in flight at once. The tracker entries therefore
+take snoop beats from 12 lanes, three per cluster. The engine reports every timeout to the cluster
 ports as well. A port only lets a crossing supersede its write-back while
 the round is in time. A crossed write-back that was already admitted keeps
 its place on the chain, but its data is treated as stale, because a

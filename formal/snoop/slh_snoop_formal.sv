@@ -14,7 +14,7 @@ module slh_snoop_formal
     parameter logic [7:0] Timeout = 8'd2,
     parameter int unsigned PortDelay = 4,
     // Cycles from a round opening to its done, beyond the contract: two for
-    // the report and the registered done, and one for each lower identifier
+    // the report and the registered done, and one for each other identifier
     // whose round can finish in the same cycle and win the report
     parameter int unsigned DoneSlack = 2 + 2 * UsedEntries - 1
 ) (
@@ -24,6 +24,7 @@ module slh_snoop_formal
     input logic          [$clog2(2*UsedEntries)-1:0] round_id_i,
     input snp_opcode_e                               round_opcode_i,
     input cluster_mask_t                             round_targets_i,
+    input logic          [        2*UsedEntries-1:0] round_urgent_i,
 
     input logic              [NumClusters-1:0]                            srsp_valid_i,
     input cluster_rsp_kind_e [NumClusters-1:0]                            srsp_kind_i,
@@ -34,7 +35,8 @@ module slh_snoop_formal
     input logic              [NumClusters-1:0]                            sdat_valid_i,
     input cluster_dat_kind_e [NumClusters-1:0]                            sdat_kind_i,
     input logic              [NumClusters-1:0][$clog2(2*UsedEntries)-1:0] sdat_id_i,
-    input beat_index_t       [NumClusters-1:0]                            sdat_beat_i
+    input beat_index_t       [NumClusters-1:0]                            sdat_beat_i,
+    input logic              [NumClusters-1:0][                      1:0] sdat_lane_i
 );
 
   localparam int unsigned NumIds = 2 * UsedEntries;
@@ -74,6 +76,24 @@ module slh_snoop_formal
     end
   end
 
+  // Classes are free, and ages follow the entry index
+  logic        [2*NumEntries-1:0] round_urgent;
+  entry_mask_t [2*NumEntries-1:0] round_age;
+  entry_mask_t [  NumEntries-1:0] older;
+
+  always_comb begin
+    round_urgent = '0;
+    round_urgent[2*UsedEntries-1:0] = round_urgent_i;
+    for (int i = 0; i < 2 * NumEntries; i++) begin
+      round_age[i] = entry_mask_t'(1) << (i >> 1);
+    end
+    for (int a = 0; a < NumEntries; a++) begin
+      for (int b = 0; b < NumEntries; b++) begin
+        older[a][b] = a < b;
+      end
+    end
+  end
+
   // Reset in the first cycle only. The proof script simulates that cycle and
   // starts the proof from the state it leaves.
   logic rst_n = 1'b0;
@@ -82,13 +102,28 @@ module slh_snoop_formal
     rst_n <= 1'b1;
   end
 
+  // Each beat of a cluster takes any one of its lanes, so the port's own lane
+  // and its replay lanes are all in the proof
+  logic         [NumSnoopLanes-1:0] lane_valid;
+  cluster_dat_t [NumSnoopLanes-1:0] lane_dat;
+
+  always_comb begin
+    for (int c = 0; c < NumClusters; c++) begin
+      for (int k = 0; k < ClusterSnoopLanes; k++) begin
+        lane_valid[c*ClusterSnoopLanes+k] = sdat_valid[c] &&
+            ((32'(sdat_lane_i[c]) < ClusterSnoopLanes) ? (32'(sdat_lane_i[c]) == k) : (k == 0));
+        lane_dat[c*ClusterSnoopLanes+k] = sdat[c];
+      end
+    end
+  end
+
   // Engine
-  logic      [NumClusters-1:0] data_valid;
-  snp_data_t [NumClusters-1:0] data;
-  logic                        done_valid;
-  snp_done_t                   done;
-  logic      [NumClusters-1:0] snp_valid;
-  home_snp_t [NumClusters-1:0] snp;
+  logic      [NumSnoopLanes-1:0] data_valid;
+  snp_data_t [NumSnoopLanes-1:0] data;
+  logic                          done_valid;
+  snp_done_t                     done;
+  logic      [  NumClusters-1:0] snp_valid;
+  home_snp_t [  NumClusters-1:0] snp;
 
   slh_snoop #(
       .PortDelay(PortDelay)
@@ -97,6 +132,9 @@ module slh_snoop_formal
       .rst_ni            (rst_n),
       .round_valid_i     (round_valid_i),
       .round_i           (round),
+      .round_urgent_i    (round_urgent),
+      .round_age_i       (round_age),
+      .older_i           (older),
       .data_valid_o      (data_valid),
       .data_o            (data),
       .done_valid_o      (done_valid),
@@ -105,8 +143,8 @@ module slh_snoop_formal
       .snp_o             (snp),
       .srsp_valid_i      (srsp_valid),
       .srsp_i            (srsp),
-      .sdat_valid_i      (sdat_valid),
-      .sdat_i            (sdat),
+      .sdat_valid_i      (lane_valid),
+      .sdat_i            (lane_dat),
       .timeout_i         (Timeout),
       .timeout_valid_o   (),
       .timeout_clusters_o(),
@@ -117,19 +155,21 @@ module slh_snoop_formal
   );
 
   // Identifiers of this cycle
-  snoop_id_t                   open_id;
-  snoop_id_t                   done_id;
-  snoop_id_t [NumClusters-1:0] data_id;
-  logic      [NumClusters-1:0] rsp_snoop;
-  logic      [NumClusters-1:0] dat_snoop;
-  snoop_id_t [NumClusters-1:0] rsp_id;
-  snoop_id_t [NumClusters-1:0] dat_id;
+  snoop_id_t                     open_id;
+  snoop_id_t                     done_id;
+  snoop_id_t [NumSnoopLanes-1:0] data_id;
+  logic      [  NumClusters-1:0] rsp_snoop;
+  logic      [  NumClusters-1:0] dat_snoop;
+  snoop_id_t [  NumClusters-1:0] rsp_id;
+  snoop_id_t [  NumClusters-1:0] dat_id;
 
   always_comb begin
     open_id = {round.entry, round.back_inval};
     done_id = {done.entry, done.back_inval};
+    for (int l = 0; l < NumSnoopLanes; l++) begin
+      data_id[l] = {data[l].entry, data[l].back_inval};
+    end
     for (int c = 0; c < NumClusters; c++) begin
-      data_id[c]   = {data[c].entry, data[c].back_inval};
       rsp_snoop[c] = srsp_valid[c] && (srsp[c].kind == ClusterRspSnoop);
       dat_snoop[c] = sdat_valid[c] && (sdat[c].kind == ClusterDatSnoop);
       rsp_id[c]    = srsp[c].id[SnoopIdWidth-1:0];
@@ -180,8 +220,8 @@ module slh_snoop_formal
     for (int i = 0; i < NumIds; i++) begin
       opening[i] = round_valid_i && (open_id == snoop_id_t'(i));
       forwarded_now[i] = forwarded_q[i];
-      for (int c = 0; c < NumClusters; c++) begin
-        if (data_valid[c] && (data_id[c] == snoop_id_t'(i))) begin
+      for (int l = 0; l < NumSnoopLanes; l++) begin
+        if (data_valid[l] && (data_id[l] == snoop_id_t'(i))) begin
           forwarded_now[i] = forwarded_now[i] + count_t'(1);
         end
       end
@@ -322,12 +362,15 @@ module slh_snoop_formal
         end
       end
 
-      for (int c = 0; c < NumClusters; c++) begin
+      for (int l = 0; l < NumSnoopLanes; l++) begin
         // Owner data only for an open round
-        if (data_valid[c]) begin
-          assert (32'(data_id[c]) < NumIds);
-          assert (open_q[data_id[c]]);
+        if (data_valid[l]) begin
+          assert (32'(data_id[l]) < NumIds);
+          assert (open_q[data_id[l]]);
         end
+      end
+
+      for (int c = 0; c < NumClusters; c++) begin
         // A cluster never has two snoops of one identifier outstanding
         if (snp_valid[c]) begin
           assert (32'(snp[c].id) < NumIds);

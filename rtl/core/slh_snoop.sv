@@ -3,8 +3,8 @@
 // The engine runs up to two snoop rounds per tracker entry, its own and its
 // back-invalidation, named by the 5-bit snoop identifier {entry, back_inval}.
 // A round is multicast to its target clusters, one response per cluster is
-// collected, and owner data is passed to the tracker beat by beat on one channel
-// per cluster. A per-round timer enforces the snoop contract: at expiry the late
+// collected, and owner data is passed to the tracker beat by beat on the lane it
+// came in on, three per cluster. A per-round timer enforces the snoop contract: at expiry the late
 // clusters are quarantined for that identifier until their answer arrives, and
 // the round finishes without them.
 module slh_snoop
@@ -18,23 +18,27 @@ module slh_snoop
     input logic clk_i,
     input logic rst_ni,
 
-    // Rounds from the tracker
-    input logic       round_valid_i,
-    input snp_round_t round_i,
+    // Rounds from the tracker, with the class and age of every round id
+    input logic                                          round_valid_i,
+    input snp_round_t                                    round_i,
+    input logic       [2*NumEntries-1:0]                 round_urgent_i,
+    input logic       [2*NumEntries-1:0][NumEntries-1:0] round_age_i,
+    input logic       [  NumEntries-1:0][NumEntries-1:0] older_i,
 
     // Owner data and round completion to the tracker
-    output logic      [NumClusters-1:0] data_valid_o,
-    output snp_data_t [NumClusters-1:0] data_o,
-    output logic                        done_valid_o,
-    output snp_done_t                   done_o,
+    output logic      [NumSnoopLanes-1:0] data_valid_o,
+    output snp_data_t [NumSnoopLanes-1:0] data_o,
+    output logic                          done_valid_o,
+    output snp_done_t                     done_o,
 
     // Cluster side, through the port adapters
-    output logic         [NumClusters-1:0] snp_valid_o,
-    output home_snp_t    [NumClusters-1:0] snp_o,
-    input  logic         [NumClusters-1:0] srsp_valid_i,
-    input  cluster_rsp_t [NumClusters-1:0] srsp_i,
-    input  logic         [NumClusters-1:0] sdat_valid_i,
-    input  cluster_dat_t [NumClusters-1:0] sdat_i,
+    output logic         [  NumClusters-1:0] snp_valid_o,
+    output home_snp_t    [  NumClusters-1:0] snp_o,
+    input  logic         [  NumClusters-1:0] srsp_valid_i,
+    input  cluster_rsp_t [  NumClusters-1:0] srsp_i,
+    // Snoop data lanes, ClusterSnoopLanes per cluster in cluster order
+    input  logic         [NumSnoopLanes-1:0] sdat_valid_i,
+    input  cluster_dat_t [NumSnoopLanes-1:0] sdat_i,
 
     // Snoop contract in cycles
     input logic [7:0] timeout_i,
@@ -58,40 +62,44 @@ module slh_snoop
   localparam beat_count_t FullLine = beat_count_t'(BeatsPerLine);
 
   // Round state
-  logic          [  NumRounds-1:0]                active_q;
-  logic          [  NumRounds-1:0]                reported_q;
-  line_addr_t    [  NumRounds-1:0]                line_q;
-  cluster_mask_t [  NumRounds-1:0]                pending_q;
-  cluster_mask_t [  NumRounds-1:0]                answered_q;
-  cluster_mask_t [  NumRounds-1:0]                kept_q;
-  cluster_mask_t [  NumRounds-1:0]                timed_out_q;
-  logic          [  NumRounds-1:0]                data_expected_q;
-  logic          [  NumRounds-1:0]                pass_dirty_q;
-  cluster_mask_t [  NumRounds-1:0]                data_source_q;
-  beat_count_t   [  NumRounds-1:0]                beats_q;
-  logic          [  NumRounds-1:0][          8:0] timer_q;
+  logic          [    NumRounds-1:0]                active_q;
+  logic          [    NumRounds-1:0]                reported_q;
+  line_addr_t    [    NumRounds-1:0]                line_q;
+  cluster_mask_t [    NumRounds-1:0]                pending_q;
+  cluster_mask_t [    NumRounds-1:0]                answered_q;
+  cluster_mask_t [    NumRounds-1:0]                kept_q;
+  cluster_mask_t [    NumRounds-1:0]                timed_out_q;
+  logic          [    NumRounds-1:0]                data_expected_q;
+  logic          [    NumRounds-1:0]                pass_dirty_q;
+  cluster_mask_t [    NumRounds-1:0]                data_source_q;
+  beat_count_t   [    NumRounds-1:0]                beats_q;
+  logic          [    NumRounds-1:0][          8:0] timer_q;
 
   // Quarantine per cluster and identifier, with what is still owed by the late cluster
-  logic          [NumClusters-1:0][NumRounds-1:0] quarantine_q;
-  logic          [NumClusters-1:0][NumRounds-1:0] late_rsp_seen_q;
-  logic          [NumClusters-1:0][NumRounds-1:0] late_data_q;
-  beat_count_t   [NumClusters-1:0][NumRounds-1:0] late_beats_q;
+  logic          [  NumClusters-1:0][NumRounds-1:0] quarantine_q;
+  logic          [  NumClusters-1:0][NumRounds-1:0] late_rsp_seen_q;
+  logic          [  NumClusters-1:0][NumRounds-1:0] late_data_q;
+  beat_count_t   [  NumClusters-1:0][NumRounds-1:0] late_beats_q;
 
   // Decode of this cycle's arrivals
-  logic          [NumClusters-1:0]                rsp_snoop;
-  logic          [NumClusters-1:0]                dat_snoop;
-  logic          [NumClusters-1:0]                dat_counted;
-  snoop_id_t     [NumClusters-1:0]                rsp_id;
-  snoop_id_t     [NumClusters-1:0]                dat_id;
+  logic          [  NumClusters-1:0]                rsp_snoop;
+  logic          [NumSnoopLanes-1:0]                dat_snoop;
+  logic          [NumSnoopLanes-1:0]                dat_counted;
+  snoop_id_t     [  NumClusters-1:0]                rsp_id;
+  snoop_id_t     [NumSnoopLanes-1:0]                dat_id;
 
   always_comb begin
     for (int c = 0; c < NumClusters; c++) begin
       rsp_snoop[c] = srsp_valid_i[c] && (srsp_i[c].kind == ClusterRspSnoop);
-      dat_snoop[c] = sdat_valid_i[c] && (sdat_i[c].kind == ClusterDatSnoop);
       rsp_id[c] = srsp_i[c].id[SnoopIdWidth-1:0];
-      dat_id[c] = sdat_i[c].id[SnoopIdWidth-1:0];
-      dat_counted[c] = dat_snoop[c] && !quarantine_q[c][dat_id[c]] && active_q[dat_id[c]] &&
-          !reported_q[dat_id[c]];
+      for (int k = 0; k < ClusterSnoopLanes; k++) begin
+        dat_snoop[c*ClusterSnoopLanes+k] = sdat_valid_i[c*ClusterSnoopLanes+k] &&
+            (sdat_i[c*ClusterSnoopLanes+k].kind == ClusterDatSnoop);
+        dat_id[c*ClusterSnoopLanes+k] = sdat_i[c*ClusterSnoopLanes+k].id[SnoopIdWidth-1:0];
+        dat_counted[c*ClusterSnoopLanes+k] = dat_snoop[c*ClusterSnoopLanes+k] &&
+            !quarantine_q[c][dat_id[c*ClusterSnoopLanes+k]] &&
+            active_q[dat_id[c*ClusterSnoopLanes+k]] && !reported_q[dat_id[c*ClusterSnoopLanes+k]];
+      end
     end
   end
 
@@ -123,30 +131,45 @@ module slh_snoop
     end
   end
 
-  // Pick one finishing round per cycle
+  // One finishing round is reported per cycle. Its data goes to the
+  // requester only after the report, so the report is a shared step like any
+  // other and goes time-critical first, then oldest first.
   logic report_valid;
   snoop_id_t report_id;
+  logic [NumRounds-1:0] report_grant;
 
-  always_comb begin
-    report_valid = 1'b0;
-    report_id = '0;
-    for (int r = NumRounds - 1; r >= 0; r--) begin
-      if (finish[r]) begin
-        report_valid = 1'b1;
-        report_id = snoop_id_t'(r);
-      end
-    end
-  end
+  slh_class_arb #(
+      .NUM_REQ (NumRounds),
+      .NUM_AGES(NumEntries),
+      .TURN    (BestEffortTurn)
+  ) u_report_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (finish),
+      .urgent_i     (round_urgent_i),
+      .age_i        (round_age_i),
+      .older_i      (older_i),
+      .advance_i    (1'b1),
+      .grant_o      (report_grant),
+      .grant_index_o(report_id),
+      .grant_valid_o(report_valid)
+  );
 
   // Clusters that missed the contract in the reported round
   cluster_mask_t report_late;
   logic [NumClusters-1:0] report_rsp;
   logic [NumClusters-1:0] report_dat;
+  logic [NumSnoopLanes-1:0] report_lane;
 
   always_comb begin
     for (int c = 0; c < NumClusters; c++) begin
       report_rsp[c] = report_valid && rsp_snoop[c] && (rsp_id[c] == report_id);
-      report_dat[c] = report_valid && dat_snoop[c] && (dat_id[c] == report_id);
+      report_dat[c] = 1'b0;
+      for (int k = 0; k < ClusterSnoopLanes; k++) begin
+        report_lane[c*ClusterSnoopLanes+k] = report_valid && dat_snoop[c*ClusterSnoopLanes+k] &&
+            (dat_id[c*ClusterSnoopLanes+k] == report_id);
+        report_dat[c] |= report_lane[c*ClusterSnoopLanes+k];
+      end
     end
   end
 
@@ -193,9 +216,12 @@ module slh_snoop
             data_source_q[rsp_id[c]][c] <= 1'b1;
           end
         end
-        if (dat_counted[c]) begin
-          beats_q[dat_id[c]] <= beats_q[dat_id[c]] + beat_count_t'(1);
-          data_source_q[dat_id[c]][c] <= 1'b1;
+        for (int k = 0; k < ClusterSnoopLanes; k++) begin
+          if (dat_counted[c*ClusterSnoopLanes+k]) begin
+            beats_q[dat_id[c*ClusterSnoopLanes+k]] <= beats_q[dat_id[c*ClusterSnoopLanes+k]] +
+                beat_count_t'(1);
+            data_source_q[dat_id[c*ClusterSnoopLanes+k]][c] <= 1'b1;
+          end
         end
       end
 
@@ -243,8 +269,11 @@ module slh_snoop
           late_rsp_seen_q[c][rsp_id[c]] <= 1'b1;
           late_data_q[c][rsp_id[c]] <= srsp_i[c].data;
         end
-        if (dat_snoop[c] && quarantine_q[c][dat_id[c]]) begin
-          late_beats_q[c][dat_id[c]] <= late_beats_q[c][dat_id[c]] + beat_count_t'(1);
+        for (int k = 0; k < ClusterSnoopLanes; k++) begin
+          if (dat_snoop[c*ClusterSnoopLanes+k] && quarantine_q[c][dat_id[c*ClusterSnoopLanes+k]]) begin
+            late_beats_q[c][dat_id[c*ClusterSnoopLanes+k]] <=
+                late_beats_q[c][dat_id[c*ClusterSnoopLanes+k]] + beat_count_t'(1);
+          end
         end
 
         for (int r = 0; r < NumRounds; r++) begin
@@ -294,13 +323,16 @@ module slh_snoop
       data_o <= '0;
     end else begin
       for (int c = 0; c < NumClusters; c++) begin
-        data_valid_o[c] <= dat_counted[c] && !report_dat[c];
-        data_o[c].entry <= dat_id[c][SnoopIdWidth-1:1];
-        data_o[c].back_inval <= dat_id[c][0];
-        data_o[c].pass_dirty <= pass_dirty_q[dat_id[c]] ||
-            (rsp_snoop[c] && (rsp_id[c] == dat_id[c]) && srsp_i[c].pass_dirty);
-        data_o[c].beat <= sdat_i[c].beat;
-        data_o[c].data <= sdat_i[c].data;
+        for (int k = 0; k < ClusterSnoopLanes; k++) begin
+          data_valid_o[c*ClusterSnoopLanes+k] <= dat_counted[c*ClusterSnoopLanes+k] &&
+              !report_lane[c*ClusterSnoopLanes+k];
+          data_o[c*ClusterSnoopLanes+k].entry <= dat_id[c*ClusterSnoopLanes+k][SnoopIdWidth-1:1];
+          data_o[c*ClusterSnoopLanes+k].back_inval <= dat_id[c*ClusterSnoopLanes+k][0];
+          data_o[c*ClusterSnoopLanes+k].pass_dirty <= pass_dirty_q[dat_id[c*ClusterSnoopLanes+k]] ||
+              (rsp_snoop[c] && (rsp_id[c] == dat_id[c*ClusterSnoopLanes+k]) && srsp_i[c].pass_dirty);
+          data_o[c*ClusterSnoopLanes+k].beat <= sdat_i[c*ClusterSnoopLanes+k].beat;
+          data_o[c*ClusterSnoopLanes+k].data <= sdat_i[c*ClusterSnoopLanes+k].data;
+        end
       end
     end
   end
@@ -345,20 +377,34 @@ module slh_snoop
 
   // Checks
   logic [NumClusters-1:0] rsp_unexpected;
-  logic [NumClusters-1:0] dat_unexpected;
+  logic [NumSnoopLanes-1:0] dat_unexpected;
+  logic lanes_share_round;
 
   always_comb begin
     for (int c = 0; c < NumClusters; c++) begin
       rsp_unexpected[c] = rsp_snoop[c] && !quarantine_q[c][rsp_id[c]] &&
           !(active_q[rsp_id[c]] && pending_q[rsp_id[c]][c]);
-      dat_unexpected[c] = dat_snoop[c] && !quarantine_q[c][dat_id[c]] &&
-          !(active_q[dat_id[c]] && !reported_q[dat_id[c]]);
+      for (int k = 0; k < ClusterSnoopLanes; k++) begin
+        dat_unexpected[c*ClusterSnoopLanes+k] = dat_snoop[c*ClusterSnoopLanes+k] &&
+            !quarantine_q[c][dat_id[c*ClusterSnoopLanes+k]] &&
+            !(active_q[dat_id[c*ClusterSnoopLanes+k]] && !reported_q[dat_id[c*ClusterSnoopLanes+k]]);
+      end
+    end
+    lanes_share_round = 1'b0;
+    for (int a = 0; a < NumSnoopLanes; a++) begin
+      for (int b = a + 1; b < NumSnoopLanes; b++) begin
+        lanes_share_round |= dat_counted[a] && dat_counted[b] && (dat_id[a] == dat_id[b]);
+        if ((a / ClusterSnoopLanes) == (b / ClusterSnoopLanes)) begin
+          lanes_share_round |= dat_snoop[a] && dat_snoop[b] && (dat_id[a] == dat_id[b]);
+        end
+      end
     end
   end
 
   `SLH_ASSERT(NewRoundIdFree, round_valid_i |-> !active_q[new_id] || reported_q[new_id])
   `SLH_ASSERT(NoUnexpectedResponse, rsp_unexpected == '0)
   `SLH_ASSERT(NoUnexpectedData, dat_unexpected == '0)
+  `SLH_ASSERT(OneLanePerRound, !lanes_share_round)
   `SLH_ASSERT(OneDataSourcePerRound, report_valid |-> $countones(data_source_q[report_id]) <= 1)
   `SLH_ASSERT(
       DataOnlyWhenAnnounced,
@@ -367,8 +413,11 @@ module slh_snoop
 
   // A counted beat reaches the tracker unless its round reports in that cycle.
   // A round that finished but waits behind another report still takes beats.
+  for (genvar l = 0; l < NumSnoopLanes; l++) begin : gen_lane_checks
+    `SLH_ASSERT(CountedBeatForwarded, dat_counted[l] && !report_lane[l] |=> data_valid_o[l])
+  end
+
   for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster_checks
-    `SLH_ASSERT(CountedBeatForwarded, dat_counted[c] && !report_dat[c] |=> data_valid_o[c])
 
     // Quarantine ends once the late answer and its beats are in
     for (genvar r = 0; r < NumRounds; r++) begin : gen_pair_checks
@@ -389,6 +438,54 @@ module slh_snoop
                 !(done_valid_o && ({done_o.entry, done_o.back_inval} == snoop_id_t'(r)))
                 until (round_valid_i && (new_id == snoop_id_t'(r))))
   end
+
+  // Report order: a best-effort round is reported ahead of a finished
+  // time-critical one only as its turn after TURN time-critical reports
+`ifdef SLH_ASSERTS_ON
+  localparam int unsigned StreakWidth = $clog2(BestEffortTurn + 1);
+
+  logic [StreakWidth-1:0] urgent_streak_q;
+  logic urgent_waiting;
+  logic relaxed_waiting;
+  logic report_urgent;
+  entry_mask_t report_age;
+  logic report_passed_older;
+
+  assign urgent_waiting = (finish & round_urgent_i) != '0;
+  assign relaxed_waiting = (finish & ~round_urgent_i) != '0;
+  assign report_urgent = round_urgent_i[report_id];
+  assign report_age = round_age_i[report_id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_streak_q <= '0;
+    end else if (!relaxed_waiting || (report_valid && !report_urgent)) begin
+      urgent_streak_q <= '0;
+    end else if (report_valid && (urgent_streak_q != StreakWidth'(BestEffortTurn))) begin
+      urgent_streak_q <= urgent_streak_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    report_passed_older = 1'b0;
+    for (int r = 0; r < NumRounds; r++) begin
+      if (report_valid && finish[r] && (round_urgent_i[r] == report_urgent)) begin
+        for (int a = 0; a < NumEntries; a++) begin
+          if (round_age_i[r][a] && ((older_i[a] & report_age) != '0)) begin
+            report_passed_older = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  `SLH_ASSERT(
+      ReportTimeCriticalFirst,
+      report_valid && urgent_waiting && !report_urgent |-> urgent_streak_q == StreakWidth'(BestEffortTurn))
+  `SLH_ASSERT(ReportOldestOfClass, !report_passed_older)
+  `SLH_COVER(ReportUrgentAheadOfOlder, report_valid && report_urgent && relaxed_waiting)
+  `SLH_ASSERT(ReportGrantMatches, report_valid |-> $onehot(report_grant) && report_grant[report_id])
+`endif
 
   // Quarantined pairs always end once the late answer is in
   `SLH_COVER(QuarantineEntered, report_valid && (report_late != '0))
