@@ -137,9 +137,10 @@ async def test_latency_worst_case(dut):
     snoop answered in the contract's last cycle and CompAck in the last
     cycle of its contract. The other clusters' second entries are busy on
     lines of their own. Once the engine's write of L is queued and answered,
-    the AXI ports keep the write queue busy with best-effort writes, so the
-    first read of L on the chain goes to DRAM at the 40-cycle limit, and
-    every later entry takes the line from the entry ahead."""
+    the AXI ports keep the write queue busy with best-effort writes. The
+    back-invalidation takes the engine's dirty line and passes it on, and
+    every later entry takes the line from the entry ahead, so the chain does
+    not read L at all and the case has no DRAM read term."""
     env = await start(dut, regions=regions(), seed=58, watchdog=60_000)
     env.track_model = False
     await env.regs.write(TC_ENTRIES, TWO_FOR_EVERY_CLUSTER)
@@ -181,9 +182,8 @@ async def test_latency_worst_case(dut):
     io_tasks += [cocotb.start_soon(run_from(env, traffic, first + IO_START, first + 2 * FRAME_CYCLES))
                  for traffic in io]
 
-    # DRAM answers the engine's write of L at once, so that L has left the
-    # empty write queue when the chain reads it and its first read goes to
-    # DRAM
+    # DRAM answers the engine's write of L at once, so that a read of L on
+    # the chain, which the line passing should leave out, would go to DRAM
     respond = env.dram.apply_write
 
     def write_answered_early(write, cycle):
@@ -262,8 +262,9 @@ async def test_latency_worst_case(dut):
     if not reads or any(latency != 40 for _, latency in reads):
         env.fail(f"DRAM reads of the case were not all at the 40-cycle limit: {reads}")
     chain_reads = sum(1 for line, _ in reads if line == chain_line)
-    if chain_reads != 1:
-        env.fail(f"{chain_reads} DRAM reads of L for a chain of {len(chain)}, expected only the first")
+    if chain_reads != 0:
+        env.fail(f"{chain_reads} DRAM reads of L for a chain of {len(chain)}, expected none after the engine's "
+                 "dirty line")
 
     # Report
     region = env.model.region_for(chain_line)[1]
@@ -310,7 +311,7 @@ async def run_from(env, traffic, start, until):
 
 async def drop_when_answered(agent, txn):
     """A predecessor drops its clean copy at once, so that the next snoop of
-    L finds nothing and the next read of L goes to DRAM."""
+    L finds nothing and the entry behind answers with the line passed to it."""
     await txn.answered.wait()
     if agent.state(txn.line) in (State.UC, State.SC):
         agent.silent_evict(txn.line)

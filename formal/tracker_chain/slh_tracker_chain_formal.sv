@@ -31,6 +31,7 @@ module slh_tracker_chain_formal
 
     input logic [UsedEntries-1:0] hold_drop_i,
     input logic [UsedEntries-1:0] pass_avail_i,
+    input logic [UsedEntries-1:0] bi_pass_avail_i,
     input logic [UsedEntries-1:0] own_drop_i,
     input logic [UsedEntries-1:0] bi_drop_i,
     input logic [UsedEntries-1:0] sv_drop_i,
@@ -75,7 +76,10 @@ module slh_tracker_chain_formal
   logic        [ NumEntries-1:0] released;
   logic        [ NumEntries-1:0] clear;
   logic        [ NumEntries-1:0] pass_avail;
+  logic        [ NumEntries-1:0] bi_pass_avail;
   logic        [ NumEntries-1:0] pass_src_valid;
+  logic        [ NumEntries-1:0] pass_src_bi;
+  logic        [ NumEntries-1:0] bi_take_valid;
   entry_t      [ NumEntries-1:0] pass_src;
   logic        [ NumEntries-1:0] bi_released;
 
@@ -83,6 +87,7 @@ module slh_tracker_chain_formal
     own_claim = '0;
     hold = '0;
     pass_avail = '0;
+    bi_pass_avail = '0;
     line = '0;
     passed = '0;
     bi_claim = '0;
@@ -93,6 +98,7 @@ module slh_tracker_chain_formal
       own_claim[e] = own_claim_q[e];
       hold[e] = hold_q[e];
       pass_avail[e] = pass_avail_i[e];
+      bi_pass_avail[e] = bi_pass_avail_i[e];
       line[e] = line_addr_t'(line_q[e]);
       passed[e] = passed_q[e];
       bi_claim[e] = bi_claim_q[e];
@@ -117,6 +123,7 @@ module slh_tracker_chain_formal
       .own_claim_i      (own_claim),
       .hold_i           (hold),
       .pass_avail_i     (pass_avail),
+      .bi_pass_avail_i  (bi_pass_avail),
       .line_i           (line),
       .passed_i         (passed),
       .bi_claim_i       (bi_claim),
@@ -126,9 +133,10 @@ module slh_tracker_chain_formal
       .released_o       (released),
       .clear_o          (clear),
       .pass_src_valid_o (pass_src_valid),
+      .bi_take_valid_o  (bi_take_valid),
       .pass_src_o       (pass_src),
+      .pass_src_bi_o    (pass_src_bi),
       .successor_o      (),
-      .pass_void_o      (),
       .bi_released_o    (bi_released),
       .waiting_o        ()
   );
@@ -223,6 +231,13 @@ module slh_tracker_chain_formal
       if (answer_valid_i) begin
         assume (hold_q[answer_entry_i]);
         assume (!(adm_valid_i && (adm_entry_i == answer_entry_i)));
+        // The victim is a line in the filter, and a back-invalidated line
+        // returns there only through a lookup behind the back-invalidation
+        for (int e = 0; e < UsedEntries; e++) begin
+          if (answer_bi_valid_i) begin
+            assume (!(bi_claim_q[e] && (bi_line_q[e] == answer_bi_line_i)));
+          end
+        end
         if (answer_access_i) begin
           assume (!passed_q[answer_entry_i] && released[answer_entry_i]);
         end else begin
@@ -242,6 +257,9 @@ module slh_tracker_chain_formal
         if (bi_drop_i[e]) begin
           assume (bi_claim_q[e] && bi_released[e]);
         end
+        if (bi_pass_avail_i[e]) begin
+          assume (bi_claim_q[e] && bi_released[e]);
+        end
         if (sv_drop_i[e]) begin
           assume (sv_claim_q[e]);
         end
@@ -259,10 +277,22 @@ module slh_tracker_chain_formal
             assert (!(released[e] && released[f] && hold_q[e] && hold_q[f] &&
                       (line_q[e] == line_q[f])));
             // Each offered line goes to one taker on its own line, and a
-            // taker is not yet released
-            assert (!(pass_src_valid[e] && pass_src_valid[f] && (pass_src[e] == pass_src[f])));
+            // taker is not yet released. A back-invalidation takes its line
+            // from an entry on the victim line that has passed the lookup.
+            assert (!(pass_src_valid[e] && pass_src_valid[f] && (pass_src[e] == pass_src[f]) &&
+                      (pass_src_bi[e] == pass_src_bi[f])));
+            assert (!(bi_take_valid[e] && bi_take_valid[f] && (pass_src[e] == pass_src[f])));
+            assert (!(bi_take_valid[e] && pass_src_valid[f] && !pass_src_bi[f] &&
+                      (pass_src[e] == pass_src[f])));
             if (pass_src_valid[e] && (pass_src[e] == entry_t'(f))) begin
-              assert (line_q[e] == line_q[f]);
+              if (pass_src_bi[e]) begin
+                assert (line_q[e] == bi_line_q[f]);
+              end else begin
+                assert (line_q[e] == line_q[f]);
+              end
+            end
+            if (bi_take_valid[e] && (pass_src[e] == entry_t'(f))) begin
+              assert (bi_line_q[e] == line_q[f] && passed_q[f] && hold_q[f]);
             end
             // A back-invalidation never runs beside a holder of its line
             assert (!(bi_claim_q[e] && bi_released[e] && released[f] && passed_q[f] &&

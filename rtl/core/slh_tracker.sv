@@ -124,10 +124,13 @@ module slh_tracker
   entry_mask_t                    released;
   entry_mask_t                    clear;
   entry_mask_t                    pass_src_valid;
+  entry_mask_t                    pass_src_bi;
+  entry_mask_t                    bi_take_valid;
   entry_t        [NumEntries-1:0] pass_src;
   entry_mask_t                    successor;
-  entry_mask_t                    pass_void;
   entry_mask_t                    pass_taken;
+  entry_mask_t                    bi_pass_taken;
+  entry_mask_t                    bi_pass_avail;
   entry_mask_t                    pass_avail;
   entry_mask_t                    pass_poison;
   line_t         [NumEntries-1:0] pass_line;
@@ -237,18 +240,20 @@ module slh_tracker
   // Port buffer reads, one per cycle. The port registers the line, so the
   // shared bus carries the requester read in the previous cycle. The same bus
   // carries a line passed along a chain, from the entry that offers it and in
-  // that entry's class, because the offering entry waits for it.
+  // that entry's class, because the offering entry waits for it. A line that
+  // a back-invalidation passes on goes with the back-invalidation's key.
   entry_mask_t                  buf_urgent;
   entry_mask_t [NumEntries-1:0] buf_age;
   logic                         pass_q;
-  entry_t      pass_src_q;
-  entry_mask_t buf_arb_grant;
-  entry_t      buf_arb_index;
-  logic        buf_arb_valid;
-  requester_t  buf_requester_q;
-  line_t       buf_data;
-  line_strb_t  buf_strb;
-  logic        buf_superseded;
+  logic                         pass_bi_q;
+  entry_t                       pass_src_q;
+  entry_mask_t                  buf_arb_grant;
+  entry_t                       buf_arb_index;
+  logic                         buf_arb_valid;
+  requester_t                   buf_requester_q;
+  line_t                        buf_data;
+  line_strb_t                   buf_strb;
+  logic                         buf_superseded;
 
   slh_class_arb #(
       .NUM_REQ (NumEntries),
@@ -271,12 +276,21 @@ module slh_tracker
 
   always_comb begin
     pass_taken = '0;
+    bi_pass_taken = '0;
     for (int e = 0; e < NumEntries; e++) begin
-      buf_urgent[e] = buf_pass[e] ? own_urgent[pass_src[e]] : own_urgent[e];
-      buf_age[e] = buf_pass[e] ? own_age[pass_src[e]] : own_age[e];
+      buf_urgent[e] = own_urgent[e];
+      buf_age[e] = own_age[e];
+      if (buf_pass[e]) begin
+        buf_urgent[e] = pass_src_bi[e] ? bi_urgent[pass_src[e]] : own_urgent[pass_src[e]];
+        buf_age[e] = pass_src_bi[e] ? bi_age[pass_src[e]] : own_age[pass_src[e]];
+      end
     end
     if (buf_arb_valid && buf_pass[buf_arb_index]) begin
-      pass_taken[pass_src[buf_arb_index]] = 1'b1;
+      if (pass_src_bi[buf_arb_index]) begin
+        bi_pass_taken[pass_src[buf_arb_index]] = 1'b1;
+      end else begin
+        pass_taken[pass_src[buf_arb_index]] = 1'b1;
+      end
     end
   end
 
@@ -293,10 +307,12 @@ module slh_tracker
     if (!rst_ni) begin
       buf_requester_q <= '0;
       pass_q <= 1'b0;
+      pass_bi_q <= 1'b0;
       pass_src_q <= '0;
     end else begin
       buf_requester_q <= requester[buf_arb_index];
       pass_q <= buf_arb_valid && buf_pass[buf_arb_index];
+      pass_bi_q <= buf_arb_valid && buf_pass[buf_arb_index] && pass_src_bi[buf_arb_index];
       pass_src_q <= pass_src[buf_arb_index];
     end
   end
@@ -669,14 +685,19 @@ module slh_tracker
         .own_claim_o        (own_claim[e]),
         .hold_o             (hold[e]),
         .pass_src_valid_i   (pass_src_valid[e]),
+        .pass_src_bi_i      (pass_src_bi[e]),
         .successor_i        (successor[e]),
-        .pass_void_i        (pass_void[e]),
         .pass_taken_i       (pass_taken[e]),
         .pass_poison_i      (pass_poison[pass_src_q]),
+        .pass_line_bi_i     (pass_bi_q),
         .pass_avail_o       (pass_avail[e]),
         .pass_poison_o      (pass_poison[e]),
         .pass_line_o        (pass_line[e]),
         .buf_pass_o         (buf_pass[e]),
+        .bi_take_valid_i    (bi_take_valid[e]),
+        .bi_waited_i        (bi_inherited[e]),
+        .bi_pass_taken_i    (bi_pass_taken[e]),
+        .bi_pass_avail_o    (bi_pass_avail[e]),
         .line_o             (line[e]),
         .passed_o           (passed[e]),
         .bi_claim_o         (bi_claim[e]),
@@ -763,6 +784,7 @@ module slh_tracker
       .own_claim_i      (own_claim),
       .hold_i           (hold),
       .pass_avail_i     (pass_avail),
+      .bi_pass_avail_i  (bi_pass_avail),
       .line_i           (line),
       .passed_i         (passed),
       .bi_claim_i       (bi_claim),
@@ -772,9 +794,10 @@ module slh_tracker
       .released_o       (released),
       .clear_o          (clear),
       .pass_src_valid_o (pass_src_valid),
+      .bi_take_valid_o  (bi_take_valid),
       .pass_src_o       (pass_src),
+      .pass_src_bi_o    (pass_src_bi),
       .successor_o      (successor),
-      .pass_void_o      (pass_void),
       .bi_released_o    (bi_released),
       .waiting_o        (waiting_o),
       .bi_waiters_o     (bi_waiters)

@@ -6,10 +6,9 @@
 // run in admission order. It is released when every entry ahead has handed
 // the line over, and its line is clear once their SLC writes are taken too.
 // An entry that has settled offers its line to the entry right behind it,
-// which takes it before it is released. An entry that a new back-invalidation
-// puts behind itself drops a line it took, because the line ahead is stale.
-// A back-invalidation waits for the entries on its line that have passed the
-// lookup, and the ones that have not wait for it.
+// which takes it before it is released. A back-invalidation waits for the
+// entries on its line that have passed the lookup, takes the line from the
+// last of them, and passes its own line on to the first entry behind it.
 `include "slh_assert.svh"
 
 module slh_tracker_chain
@@ -35,6 +34,7 @@ module slh_tracker_chain
     input logic       [NumEntries-1:0] own_claim_i,
     input logic       [NumEntries-1:0] hold_i,
     input logic       [NumEntries-1:0] pass_avail_i,
+    input logic       [NumEntries-1:0] bi_pass_avail_i,
     input line_addr_t [NumEntries-1:0] line_i,
     input logic       [NumEntries-1:0] passed_i,
     input logic       [NumEntries-1:0] bi_claim_i,
@@ -42,16 +42,17 @@ module slh_tracker_chain
     input logic       [NumEntries-1:0] sv_claim_i,
     input line_addr_t [NumEntries-1:0] sv_line_i,
 
-    output logic   [NumEntries-1:0] released_o,
-    output logic   [NumEntries-1:0] clear_o,
-    output logic   [NumEntries-1:0] pass_src_valid_o,
+    output logic [NumEntries-1:0] released_o,
+    output logic [NumEntries-1:0] clear_o,
+    output logic [NumEntries-1:0] pass_src_valid_o,
+    output logic [NumEntries-1:0] bi_take_valid_o,
     output entry_t [NumEntries-1:0] pass_src_o,
-    output logic   [NumEntries-1:0] successor_o,
-    output logic   [NumEntries-1:0] pass_void_o,
-    output logic   [NumEntries-1:0] bi_released_o,
-    output logic   [NumEntries-1:0] waiting_o,
+    output logic [NumEntries-1:0] pass_src_bi_o,
+    output logic [NumEntries-1:0] successor_o,
+    output logic [NumEntries-1:0] bi_released_o,
+    output logic [NumEntries-1:0] waiting_o,
     // Row a lists the entries waiting for the back-invalidation of a
-    output logic   [NumEntries-1:0][NumEntries-1:0] bi_waiters_o
+    output logic [NumEntries-1:0][NumEntries-1:0] bi_waiters_o
 );
 
   // Row e lists the entries that e waits for, by the kind of claim
@@ -179,31 +180,52 @@ module slh_tracker_chain
   end
 
   // Line passing. The taker waits for nothing but the hand-over of the one
-  // holder that offers, so at most one entry takes each line.
+  // holder that offers, so at most one entry takes each line. The first entry
+  // behind a back-invalidation takes the back-invalidation's line instead,
+  // even over a line it took before it was sent back, and the
+  // back-invalidation takes its line from the last entry ahead of it.
   entry_mask_t [NumEntries-1:0] offers;
+  entry_mask_t [NumEntries-1:0] bi_offers;
+  entry_mask_t [NumEntries-1:0] ahead_offers;
   logic        [NumEntries-1:0] taker;
+  logic        [NumEntries-1:0] bi_taker;
+  logic        [NumEntries-1:0] ahead_taker;
   entry_mask_t [NumEntries-1:0] takers_of;
+  entry_mask_t [NumEntries-1:0] bi_takers_of;
 
   always_comb begin
-    successor_o = '0;
-    takers_of   = '0;
+    successor_o  = '0;
+    takers_of    = '0;
+    bi_takers_of = '0;
     for (int e = 0; e < NumEntries; e++) begin
       offers[e] = wait_own_q[e] & hold_i & pass_avail_i;
       taker[e] = own_claim_i[e] && hold_i[e] && (offers[e] != '0) &&
           ((wait_own_q[e] & hold_i) == offers[e]) && ((wait_bi_q[e] & bi_claim_i) == '0) &&
           ((wait_sv_q[e] & sv_claim_i) == '0);
-      pass_src_valid_o[e] = taker[e];
+      bi_offers[e] = wait_bi_q[e] & bi_claim_i & bi_pass_avail_i;
+      bi_taker[e] = own_claim_i[e] && hold_i[e] && (bi_offers[e] != '0) &&
+          ((wait_bi_q[e] & bi_claim_i) == bi_offers[e]) && ((wait_own_q[e] & hold_i) == '0) &&
+          ((wait_sv_q[e] & sv_claim_i) == '0);
+      ahead_offers[e] = bi_wait_own_q[e] & hold_i & pass_avail_i;
+      ahead_taker[e] = bi_claim_i[e] && (ahead_offers[e] != '0) &&
+          ((bi_wait_own_q[e] & hold_i) == ahead_offers[e]);
+
+      pass_src_valid_o[e] = taker[e] || bi_taker[e];
+      pass_src_bi_o[e] = bi_taker[e];
+      bi_take_valid_o[e] = ahead_taker[e];
       pass_src_o[e] = '0;
       for (int x = 0; x < NumEntries; x++) begin
-        if (offers[e][x]) begin
+        if (bi_taker[e] ? bi_offers[e][x] : (ahead_taker[e] ? ahead_offers[e][x] : offers[e][x])) begin
           pass_src_o[e] = entry_t'(x);
         end
-        if (taker[e] && offers[e][x]) begin
+        if ((taker[e] && offers[e][x]) || (ahead_taker[e] && ahead_offers[e][x])) begin
           successor_o[x]  = 1'b1;
           takers_of[x][e] = 1'b1;
         end
+        if (bi_taker[e] && bi_offers[e][x]) begin
+          bi_takers_of[x][e] = 1'b1;
+        end
       end
-      pass_void_o[e] = new_bi && bi_hit_own[e] && !passed_i[e] && (answer_entry_i != entry_t'(e));
     end
   end
 
@@ -238,9 +260,14 @@ module slh_tracker_chain
 
   `SLH_ASSERT(NoSelfWait, !self_wait)
   for (genvar e = 0; e < NumEntries; e++) begin : gen_offer
-    `SLH_ASSERT(OneOfferAhead, $onehot0(offers[e]))
-    `SLH_ASSERT(TakerNotReleased, taker[e] |-> !released_o[e])
-    `SLH_ASSERT(OneTakerPerLine, $onehot0(takers_of[e]))
+    `SLH_ASSERT(OneOfferAhead, $onehot0(offers[e]) && $onehot0(bi_offers[e]) && $onehot0(
+                ahead_offers[e]))
+    `SLH_ASSERT(TakerNotReleased, taker[e] || bi_taker[e] |-> !released_o[e])
+    `SLH_ASSERT(OneTakerPerLine, $onehot0(takers_of[e]) && $onehot0(bi_takers_of[e]))
+    `SLH_ASSERT(OneTakeAtATime, !(pass_src_valid_o[e] && bi_take_valid_o[e]))
+    // Nothing is left ahead of the entry that takes a back-invalidation's
+    // line, so no newer line can still be on its way to the SLC
+    `SLH_ASSERT(BackInvalLineIsNewest, bi_taker[e] |-> (wait_own_q[e] & own_claim_i) == '0)
   end
   `SLH_ASSERT(ChainsAcyclic, !mutual_wait)
   `SLH_ASSERT(OneHolderPerLine, !shared_release)

@@ -51,14 +51,19 @@ module slh_tracker_entry
 
     // Line passed along the chain over the port buffer bus
     input  logic  pass_src_valid_i,
+    input  logic  pass_src_bi_i,
     input  logic  successor_i,
-    input  logic  pass_void_i,
     input  logic  pass_taken_i,
     input  logic  pass_poison_i,
+    input  logic  pass_line_bi_i,
     output logic  pass_avail_o,
     output logic  pass_poison_o,
     output line_t pass_line_o,
     output logic  buf_pass_o,
+    input  logic  bi_take_valid_i,
+    input  logic  bi_waited_i,
+    input  logic  bi_pass_taken_i,
+    output logic  bi_pass_avail_o,
 
     // Pins for victim choice
     output logic     pin_valid_o,
@@ -198,6 +203,8 @@ module slh_tracker_entry
   logic                             bi_write_slc_q;
   logic                             bi_pin_q;
   slc_way_t                         bi_way_q;
+  logic                             bi_whole;
+  logic                             bi_open;
 
   // Shared resource requests
   logic                             want_victim_read;
@@ -268,7 +275,9 @@ module slh_tracker_entry
   // Line passing. An entry that has settled offers its line, and the entry
   // right behind takes it over the port buffer bus before it is released.
   // The taker then reads neither the SLC nor DRAM. Its own snoop data still
-  // wins on every beat, and a poisoned line counts as a failed DRAM read.
+  // wins on every beat, and a poisoned line counts as a failed DRAM read. An
+  // entry sent back behind a back-invalidation keeps the line it took, which
+  // is still the newest unless the back-invalidation passes another.
   logic pass_req;
   logic pass_grant;
   logic pass_capture_q;
@@ -280,14 +289,16 @@ module slh_tracker_entry
   logic line_poison_q;
   logic wrote_q;
   logic passed_on_q;
-  logic restart;
   logic line_err;
+  logic bi_take_req;
+  logic bi_take_capture;
+  logic bi_pass_poison;
 
-  assign pass_req = hold_q && pass_src_valid_i && !pass_have_q && !pass_capture_q;
+  assign pass_req = hold_q && pass_src_valid_i && (!pass_have_q || pass_src_bi_i) &&
+      !pass_capture_q;
   assign pass_grant = pass_req && buf_grant_i;
   assign pass_expected = pass_have_q || pass_capture_q;
   assign pass_settled = !pass_capture_q;
-  assign restart = pass_void_i || (rsp_retry && (lookup_kind_q == LookupAccess));
   assign line_err = dram_err || pass_poison_q;
 
   // Settling: every source that can decide the outcome has answered
@@ -325,9 +336,9 @@ module slh_tracker_entry
   // What the entry wants from the shared ports
   logic access_ready;
 
-  assign buf_req_o = pass_req ||
+  assign buf_req_o = pass_req || bi_take_req ||
       ((phase_q == PhaseQueued) && released_i && buf_need_q && !buf_capture_q);
-  assign buf_pass_o = pass_req;
+  assign buf_pass_o = pass_req || bi_take_req;
   assign access_ready = (phase_q == PhaseQueued) && released_i && !buf_need_q && !buf_capture_q;
 
   assign want_bi_slc = (phase_q == PhaseRun) && bi_write_need_q && bi_write_slc_q;
@@ -532,8 +543,8 @@ module slh_tracker_entry
       end
 
       // Port buffer, read after release so a crossing snoop can still find it
-      buf_capture_q <= buf_req_o && buf_grant_i && !pass_req;
-      if (buf_req_o && buf_grant_i && !pass_req) begin
+      buf_capture_q <= buf_req_o && buf_grant_i && !buf_pass_o;
+      if (buf_req_o && buf_grant_i && !buf_pass_o) begin
         buf_need_q <= 1'b0;
       end
       if (buf_capture_q) begin
@@ -584,7 +595,8 @@ module slh_tracker_entry
       .capture_i       (buf_capture_q),
       .pass_i          (pass_capture_q),
       .pass_poison_i   (pass_poison_i),
-      .restart_i       (restart),
+      .bi_take_i       (bi_take_capture),
+      .bi_open_i       (bi_open),
       .write_back_i    (is_write_back(op_q)),
       .buf_data_i      (buf_data_i),
       .buf_strb_i      (buf_strb_i),
@@ -606,7 +618,8 @@ module slh_tracker_entry
       .base_full_o     (base_full),
       .snoop_beat_o    (snoop_beat_now),
       .snoop_whole_o   (snoop_whole),
-      .bi_beat_o       (bi_beat_now)
+      .bi_beat_o       (bi_beat_now),
+      .bi_whole_o      (bi_whole)
   );
 
   // What the entry passes on. A whole line it wrote, a line it read, snooped
@@ -628,7 +641,7 @@ module slh_tracker_entry
       wrote_q <= 1'b0;
       passed_on_q <= 1'b0;
     end else begin
-      pass_capture_q <= pass_grant && !restart;
+      pass_capture_q <= pass_grant;
       if (adm_valid_i) begin
         pass_have_q <= 1'b0;
         pass_poison_q <= 1'b0;
@@ -641,10 +654,6 @@ module slh_tracker_entry
         pass_have_q   <= 1'b1;
         pass_poison_q <= pass_poison_i;
       end
-      if (restart) begin
-        pass_have_q   <= 1'b0;
-        pass_poison_q <= 1'b0;
-      end
       if (settle) begin
         line_out_q <= line_now;
         line_poison_q <= !line_now && line_err && !snoop_line;
@@ -656,9 +665,11 @@ module slh_tracker_entry
     end
   end
 
+  // The bus carries the own line or the back-invalidation line, as the
+  // grant of the previous cycle chose
   assign pass_avail_o  = hold_q && resolved && (line_out_q || line_poison_q) && !passed_on_q;
-  assign pass_poison_o = line_poison_q;
-  assign pass_line_o   = wrote_q ? write_data : data;
+  assign pass_poison_o = pass_line_bi_i ? bi_pass_poison : line_poison_q;
+  assign pass_line_o   = pass_line_bi_i ? alt : (wrote_q ? write_data : data);
 
   // Own snoop round, SLC reads and DRAM read
   logic read_slc;
@@ -717,8 +728,6 @@ module slh_tracker_entry
   );
 
   // Back-invalidation. A rewrite can allocate again, so it may bring one too.
-  logic bi_open;
-
   assign bi_open = (rsp_access || rsp_rewrite) && lookup_rsp_i.back_inval_valid &&
       (lookup_rsp_i.back_inval_targets != '0);
 
@@ -737,11 +746,21 @@ module slh_tracker_entry
       .round_grant_i (bi_round_grant_i),
       .round_busy_o  (bi_round_busy),
       .done_i        (done_bi),
+      .done_data_i   (snp_done_i.data),
       .done_dirty_i  (snp_done_i.data && snp_done_i.pass_dirty),
       .lookup_need_o (bi_lookup_need),
       .lookup_taken_i(bi_lookup_taken),
       .lookup_retry_i(rsp_dirty && lookup_rsp_i.retry),
       .write_taken_i (bi_write_taken),
+      .take_valid_i  (bi_take_valid_i),
+      .take_grant_i  (buf_grant_i),
+      .take_poison_i (pass_poison_i),
+      .take_req_o    (bi_take_req),
+      .take_capture_o(bi_take_capture),
+      .waited_i      (bi_waited_i),
+      .pass_taken_i  (bi_pass_taken_i),
+      .pass_avail_o  (bi_pass_avail_o),
+      .pass_poison_o (bi_pass_poison),
       .claim_o       (bi_claim),
       .line_o        (bi_line)
   );
@@ -896,6 +915,10 @@ module slh_tracker_entry
   // A passed line is used only when the own round brought no data
   `SLH_ASSERT(RoundDataReplacesPass, settle && pass_have_q && snoop_line |-> snoop_whole)
   `SLH_ASSERT(PassOnlyBeforeRelease, pass_req |-> !released_i)
+  `SLH_ASSERT(OneBufferRequest, !(pass_req && bi_take_req) && !(bi_take_req && buf_need_q))
+  `SLH_ASSERT(BiPassTakenWhenOffered, bi_pass_taken_i |-> bi_pass_avail_o)
+  // Round data of a back-invalidation replaces the line it took on every beat
+  `SLH_ASSERT(BiRoundDataWhole, done_bi && snp_done_i.data |-> bi_whole)
   `SLH_COVER(LinePassed, pass_grant)
   `SLH_COVER(PassedLineReplacedByRound, settle && pass_have_q && snoop_line)
   `SLH_COVER(PoisonPassed, pass_capture_q && pass_poison_i)

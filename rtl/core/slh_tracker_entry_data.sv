@@ -3,7 +3,9 @@
 // The own buffer collects the line from snoop data, the SLC, memory (DRAM
 // beats or a whole line from the write queue) or the entry ahead on the chain,
 // where a snoop beat wins over the others on every beat. The other buffer holds
-// either the port's write line or the back-invalidation data, never both.
+// either the port's write line or the back-invalidation line, never both. The
+// back-invalidation line is the one taken from the entry ahead on the victim
+// line, with the beats of its own round written over it.
 `include "slh_assert.svh"
 
 module slh_tracker_entry_data
@@ -21,7 +23,8 @@ module slh_tracker_entry_data
     input logic       capture_i,
     input logic       pass_i,
     input logic       pass_poison_i,
-    input logic       restart_i,
+    input logic       bi_take_i,
+    input logic       bi_open_i,
     input logic       write_back_i,
     input line_t      buf_data_i,
     input line_strb_t buf_strb_i,
@@ -49,7 +52,8 @@ module slh_tracker_entry_data
     output logic                          base_full_o,
     output logic       [BeatsPerLine-1:0] snoop_beat_o,
     output logic                          snoop_whole_o,
-    output logic       [BeatsPerLine-1:0] bi_beat_o
+    output logic       [BeatsPerLine-1:0] bi_beat_o,
+    output logic                          bi_whole_o
 );
 
   localparam entry_t ThisEntry = entry_t'(Index);
@@ -59,6 +63,7 @@ module slh_tracker_entry_data
   line_strb_t                    wmask_q;
   logic       [BeatsPerLine-1:0] snoop_beats_q;
   logic       [BeatsPerLine-1:0] base_beats_q;
+  logic       [BeatsPerLine-1:0] bi_beats_q;
 
   logic       [BeatsPerLine-1:0] snoop_beat_now;
   logic       [BeatsPerLine-1:0] bi_beat_now;
@@ -86,7 +91,7 @@ module slh_tracker_entry_data
 
   // Line buffers
   always_ff @(posedge clk_i) begin
-    if (capture_i) begin
+    if (capture_i || bi_take_i) begin
       alt_q <= buf_data_i;
     end else if (bi_beat_now != '0) begin
       alt_q <= (alt_q & ~beat_mask(bi_beat_now)) | (bi_line_now & beat_mask(bi_beat_now));
@@ -112,6 +117,7 @@ module slh_tracker_entry_data
       wmask_q <= '0;
       snoop_beats_q <= '0;
       base_beats_q <= '0;
+      bi_beats_q <= '0;
     end else begin
       if (adm_valid_i) begin
         wmask_q <= '0;
@@ -121,9 +127,10 @@ module slh_tracker_entry_data
       if (pass_i && !pass_poison_i) begin
         base_beats_q <= '1;
       end
-      // Sent back behind a back-invalidation, the entry drops a passed line
-      if (restart_i) begin
-        base_beats_q <= '0;
+      if (bi_open_i) begin
+        bi_beats_q <= '0;
+      end else begin
+        bi_beats_q <= bi_beats_q | bi_beat_now;
       end
       if (capture_i) begin
         wmask_q <= write_back_i ? '1 : buf_strb_i;
@@ -154,10 +161,11 @@ module slh_tracker_entry_data
   assign snoop_beat_o = snoop_beat_now;
   assign snoop_whole_o = snoop_beats_q == '1;
   assign bi_beat_o = bi_beat_now;
+  assign bi_whole_o = (bi_beats_q | bi_beat_now) == '1;
 
   `SLH_ASSERT(OneSnoopBeatPerCycle, $onehot0(snoop_beat_now) && $onehot0(bi_beat_now))
   `SLH_ASSERT(PassNotWithOtherSource,
               pass_i |-> !capture_i && !slc_valid_i && !queue_valid_i && !dram_valid_i)
-  `SLH_ASSERT(RestartBeforeSnoop, restart_i |-> snoop_beats_q == '0)
+  `SLH_ASSERT(BiTakeNotWithOtherSource, bi_take_i |-> !capture_i && (bi_beat_now == '0))
 
 endmodule
