@@ -204,9 +204,14 @@ after the claims ahead have ended, as above. What each class passes on:
      - The dirty line its snoop brought, which it also writes. The passed
        line unchanged when its round brought no data. Nothing when the round
        brought data that the class does not keep.
-   * - MakeUnique, MakeInvalid
-     - The passed line unchanged when the round brought no data, else
-       nothing, because the class drops the snooped line
+   * - MakeUnique
+     - The dirty line its round brought, which it also writes, else the
+       passed line unchanged
+   * - MakeInvalid
+     - The passed line unchanged when the round brought no data. Nothing
+       when it brought data, because the class drops that data and the
+       passed line can be a clean copy of it, so only the SLC or DRAM line
+       is current.
    * - Superseded write-back, Evict
      - The passed line unchanged
    * - Clean to physical storage, SLC clean and clean-and-invalidate line
@@ -214,9 +219,8 @@ after the claims ahead have ended, as above. What each class passes on:
      - The line it copied to the write queue (snoop data, the passed line
        or the SLC line), else the passed line unchanged
    * - Back-invalidation
-     - Nothing. Entries behind it on the victim line read the line after its
-       write, and an entry that took a line from the chain before the
-       back-invalidation was placed drops it.
+     - The line its round brought, else the line it took from the entry
+       ahead of it on the victim line, else nothing
    * - A read whose DRAM data came back with an error
      - The error. An entry behind that needs the data answers with
        ``ErrData`` without reading again, and a full-line write ends it.
@@ -225,6 +229,36 @@ A pass adds no line storage. The offering entry drives its own buffer, or
 its write line after a merge, onto the bus through one shared multiplexer,
 and the taking entry loads it into its own buffer, where the bus is one more
 input beside the SLC, DRAM and snoop data.
+
+A back-invalidation sits on the chain of its victim line like an entry, and
+it passes the line in the same way. It waits for the entries on the victim
+line that had passed the lookup when it was placed, and it takes the line
+from the last of them before its round starts. Its round data then replaces
+that line on every beat, and once the round has ended it offers the result
+to the first entry behind it. The pass runs beside the SLC lookup and write
+of its dirty data, and the back-invalidation keeps its claim until the
+entry behind has taken the line. The line is kept in the entry's second
+buffer, which a class that can allocate a filter entry never uses for write
+data, and it crosses the bus with the class and age of the
+back-invalidation.
+
+For example, cluster 1 reads V and its entry reads V from DRAM. Cluster 2's
+read of another line then evicts V from the filter while cluster 1's entry
+still holds V, and cluster 3's read of V arrives behind the
+back-invalidation. The back-invalidation takes cluster 1's line, snoops
+cluster 1, which answers without data, and passes the line to cluster 3's
+entry, so DRAM is read once. Had cluster 1 stored to V after a ReadUnique,
+its dirty data would have replaced the taken line and reached cluster 3.
+
+The entry behind a back-invalidation therefore reads the SLC or DRAM only
+when the round brought no data and the back-invalidation took no line.
+That happens when no entry on the victim line had passed the lookup when
+the back-invalidation was placed, when the last such entry had nothing to
+pass (see the table), or when it had already handed the line over without
+a successor. An entry that took a line and is then sent back behind a new
+back-invalidation, because it had not yet passed the lookup, keeps that
+line. It is still the newest value unless the back-invalidation passes
+another, which then replaces it.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~

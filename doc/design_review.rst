@@ -679,8 +679,9 @@ order.
        returns a buffered write-back as clean data). The reader keeps v0.
      - high
      - Data from the successor's own round replaces the passed line. The
-       passed line is used only when the round returns none.
-     - ``test_dr18_round_data_wins``
+       passed line is used only when the round returns none. The same
+       holds for the line a back-invalidation takes from the entry ahead.
+     - ``test_dr18_round_data_wins``, ``test_back_inval_pass_dirty``
    * - DR-19
      - An entry behind a back-invalidation looks up at once and allocates
        its line again. With six lines of one filter set each held and
@@ -711,4 +712,6 @@ order.
        error. Clean to physical storage gets its own bound term and write
        ID.
      - ``test_dr21_cmo_chain_latency``, ``test_dr21_poisoned_chain``
-       (known issue: each read behind the error reads DRAM again)
+       (known issue: each read behind the error reads DRAM again), and
+       ``test_back_inval_pass_taken_line`` for an error passed through a
+       back-invalidation

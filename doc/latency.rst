@@ -90,8 +90,9 @@ Terms
        lookup of the victim line, then the dirty data goes into the SLC or
        the write queue. It has the class and age of the oldest transaction
        waiting behind it, so its waits are those of our own class. Without
-       dirty data it ends with the round, so the figure is then only an
-       upper bound.
+       dirty data it ends with the round, or with the pass of its line to
+       the entry waiting behind it, so the figure is then only an upper
+       bound.
      - ``Wrnd + 32 + Wlkp + 3 + max(Wslc + 1, Wq) + 5``. 131 in an urgent
        region, or 0 in a private region.
 
@@ -184,6 +185,21 @@ entry hands over in the cycle after that grant, so the pass ends at most
 the SLC nor DRAM, so its own ``t`` is no longer than the formula. The
 formula still counts a DRAM read in every hold, because a successor is
 only known to take the line when it is waiting at the time of the offer.
+
+A back-invalidation takes the line from the last entry ahead of it on the
+victim line and passes the newest line it holds to the first entry behind
+it, its own round data over the line it took. The entry behind it still
+reads the SLC or DRAM when the round brought no data and the
+back-invalidation took no line, because no entry on the victim line had
+passed the lookup when it was placed, or the last of them had nothing to
+pass or had handed the line over without a successor. The pass is offered
+in the cycle after the round ends, waits for the port buffer bus at the
+back-invalidation's class and age, and ends the claim in the cycle after
+its grant, so it ends ``Wbuf`` + 2 cycles after the round. That is inside
+``B``, whose SLC lookup and write of the dirty line run beside it and take
+longer. Note that the pass is one more port buffer grant with the key of the
+oldest transaction waiting behind the back-invalidation, and the grant
+counts in `Grants ahead`_ do not include it yet.
 
 The SLC write of a back-invalidation can wait one grant more than ``Wslc``,
 for the SLC read of its own entry, which the entry offers first.
@@ -453,7 +469,7 @@ case, so the bound is not yet proven for the traffic that causes it.
        and starts in the first cycle after the claim ends, so a hand-over
        adds no cycle beyond the hold terms.
    * - Pass of the line to the entry behind
-     - ``H``, ``Hm`` (``Wbuf``)
+     - ``H``, ``Hm``, ``B`` (``Wbuf``)
      - The taker asks for the port buffer bus in the class and age of the
        offering entry, and an offering entry and its taker make one request at a
        time, as the offering entry's own buffer read did, so the urgent
