@@ -293,20 +293,22 @@ module slh_io_wdata
     end
   end
 
-  // Line to the tracker, one cycle after the read
+  // Line to the tracker, one cycle after the read. We register the index of
+  // the buffer and not its line, which saves a line of registers. The buffer
+  // is free from that cycle on, but a new piece writes it at the end of the
+  // cycle at the earliest, after the tracker has taken the line.
+  buffer_t out_buffer_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_strb_o <= '0;
+      out_buffer_q <= '0;
     end else if (buf_read_i) begin
-      buf_strb_o <= strb_q[read_buffer];
+      out_buffer_q <= read_buffer;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (buf_read_i) begin
-      buf_data_o <= data_q[read_buffer];
-    end
-  end
+  assign buf_data_o = data_q[out_buffer_q];
+  assign buf_strb_o = strb_q[out_buffer_q];
 
   // Checks
 `ifdef SLH_ASSERTS_ON
@@ -318,6 +320,12 @@ module slh_io_wdata
     head_buffer[piece_head.buffer] = 1'b1;
   end
   assign head_buffer_busy = (head_buffer & busy_q & ~offered_q) != '0;
+
+  line_t      read_line;
+  line_strb_t read_strb;
+
+  assign read_line = data_q[read_buffer];
+  assign read_strb = strb_q[read_buffer];
 `endif
 
   `SLH_ASSERT_INIT(buffers_fit_index, WriteBuffers <= 2 ** BufIndexWidth)
@@ -327,6 +335,8 @@ module slh_io_wdata
   `SLH_ASSERT(read_index_in_range, buf_read_i |-> 32'(buf_index_i) < WriteBuffers)
   `SLH_ASSERT(read_of_offered_buffer, buf_read_i |-> busy_q[read_buffer] && offered_q[read_buffer])
   `SLH_ASSERT(read_not_open, buf_read_i |-> !(open_q && (buffer_q == read_buffer)))
+  `SLH_ASSERT(line_kept_for_tracker, buf_read_i |=> buf_data_o === $past(read_line))
+  `SLH_ASSERT(strobes_kept_for_tracker, buf_read_i |=> buf_strb_o == $past(read_strb))
   `SLH_ASSERT(allocate_free_buffer, allocate |-> !busy_q[beat_buffer])
   `SLH_ASSERT(merge_into_busy_buffer, merge && open_q |-> busy_q[buffer_q])
   `SLH_ASSERT(take_only_valid, piece_take_i |-> piece_valid_o)
