@@ -361,6 +361,74 @@ storage we watch the memory port's persist completions of requester 8 and
 match them by line, which is how a DRAM write error reaches the engine's
 error log.
 
+Port line storage
+~~~~~~~~~~~~~~~~~
+
+The ports keep their lines in registers. The RAM wrapper places an array in
+macros only when it holds more than 4,096 bits, and every line array of a
+port is below that. The table lists them per port, with the way each one is
+used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 32 32
+
+   * - Array
+     - Bits
+     - Written
+     - Read
+   * - IO port read lines (``u_rdata/data_q``)
+     - 2,048
+     - One beat per cycle from the tracker's data bus, four lines
+     - One beat per cycle by R, any beat of a full line, in the same cycle
+       as a fill of another line
+   * - IO port write lines (``u_wdata/data_q``)
+     - 2,048
+     - One W beat per cycle with its byte enables, four lines
+     - A whole line in one cycle by the tracker's port buffer read
+   * - IO port write strobes (``u_wdata/strb_q``)
+     - 256
+     - ORed with the strobes of every W beat
+     - Whole, with the line, and by the offer for the piece at the head
+   * - Cluster port write-back lines (``u_wb/data_q``)
+     - 1,024
+     - One beat per cycle from the data channel, two lines
+     - A whole line in one cycle by the tracker's port buffer read, and beat
+       by beat onto the snoop data channel when a snoop crosses the
+       write-back
+   * - Cluster port buffer output (``u_wb/buf_data_o``)
+     - 512
+     - The line that the tracker reads
+     - By the tracker in the next cycle
+   * - Cluster port deferred snoop beats (``u_wb/u_defer``)
+     - 548
+     - A snoop data beat with its tag, while a crossing replays its line
+     - In order, as soon as the replay is over
+
+Macros would not pay for these arrays even above the wrapper's limit. The
+kit's smallest macros have 64 words, and they are at most 64 bits wide (32
+for the two-port ones), while a port array is a few lines deep and is used a
+beat or a whole line at a time. The IO port's read lines can be written and
+read in the same cycle, so they would need two-port macros, at least four
+``RM_IHPSG13_2P_64x32_c2`` for a 128-bit beat. Those take 0.21 mm² before
+halos with 16 of their 64 words used, more than the 0.18 mm² of the whole
+read data block of one port in registers in a synthesis of the port alone,
+and their output would have to be registered, which puts one more cycle
+into every R beat. A write line with its strobes is 576 bits read in one
+cycle, which takes at least nine single-port macros of 64 bits (0.45 mm²,
+with four of their 64 words used), and a single-port macro could not take a
+W beat in the cycle of the tracker's read. The same holds for the cluster
+port's write-back lines, which the tracker also reads whole.
+
+The IO port does not copy the line that the tracker reads into an output
+register. It registers the index of the buffer and drives the port buffer
+bus from the buffer itself in the next cycle, when the tracker takes the
+line. The read frees the buffer, but a W beat writes into it at the end of
+that cycle at the earliest, so the line is still whole when it is taken.
+The tracker sees the same line in the same cycle as with an output
+register, and the port keeps two bits of index instead of 576 bits of line
+and strobes.
+
 Examples
 --------
 
