@@ -153,6 +153,7 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) \
 	  $(if $(MUTANTS),--ids $(MUTANTS)) $(if $(MUTANTS_COMMIT),--commit $(MUTANTS_COMMIT)) \
+	  $(if $(MUTANTS_TABLE),--table $(MUTANTS_TABLE)) \
 	  --sim-sv '$(SIM_SV_CMD)' --sim-cocotb '$(SIM_COCOTB_CMD)' \
 	  --random-init '$(SIM_RANDOM_INIT)'
 

@@ -243,6 +243,8 @@ def main():
     parser.add_argument("--build-dir", type=Path, default=REPO / "build" / "mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--ids", default="", help="comma-separated mutant ids to run")
+    parser.add_argument("--table", type=Path, default=TABLE,
+                        help="the table to read, and to record into with --record")
     parser.add_argument("--commit", default="",
                         help="take the RTL and tests from this commit instead of the work tree")
     parser.add_argument("--record", action="store_true",
@@ -254,12 +256,13 @@ def main():
     options.build_dir = options.build_dir.resolve()
     options.python = sys.executable
 
-    header, columns, mutants = read_table(TABLE)
+    table = options.table.resolve()
+    header, columns, mutants = read_table(table)
     if options.ids:
         wanted = [name for name in options.ids.split(",") if name]
         unknown = sorted(set(wanted) - {mutant.id for mutant in mutants})
         if unknown:
-            print(f"mutants: not in {TABLE.name}: {', '.join(unknown)}", file=sys.stderr)
+            print(f"mutants: not in {table.name}: {', '.join(unknown)}", file=sys.stderr)
             return 2
         mutants = [mutant for mutant in mutants if mutant.id in wanted]
     waivers = read_waivers(README)
@@ -303,8 +306,8 @@ def main():
             out.write(f"{mutant.id}\t{mutant.test}\t{result.status}\t{result.seconds:.1f}\t"
                       f"{result.detail}\n")
     if options.record:
-        all_header, all_columns, all_mutants = read_table(TABLE)
-        write_results(TABLE, all_header, all_columns, all_mutants, results)
+        all_header, all_columns, all_mutants = read_table(table)
+        write_results(table, all_header, all_columns, all_mutants, results)
 
     # Verdict
     failed = []
