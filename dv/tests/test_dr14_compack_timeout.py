@@ -34,6 +34,9 @@ async def test_dr14_compack_timeout(dut):
     if snooped and snooped[0] <= first.end_cycle + COMPACK_CONTRACT:
         env.fail(f"cluster 0 was snooped {snooped[0] - first.end_cycle} cycles after its response, "
                  f"before the CompAck timeout")
+    if snooped and snooped[0] >= first.end_cycle + LATE:
+        env.fail(f"cluster 0 was snooped {snooped[0] - first.end_cycle} cycles after its response, "
+                 f"so the line waited for the late CompAck")
     expect_equal(env, "CompAck timeout raised", await env.regs.read(IRQ_STATUS) & IRQ_COMPACK_TIMEOUT,
                  IRQ_COMPACK_TIMEOUT)
     await env.regs.write(IRQ_STATUS, IRQ_COMPACK_TIMEOUT)
