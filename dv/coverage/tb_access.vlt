@@ -16,3 +16,13 @@ public_flat_rw -module "slh_monitor" -var "over_count_q"
 public_flat_rw -module "slh_monitor" -var "event_count_q"
 public_flat_rw -module "slh_maint_regs" -var "lines_q"
 public_flat_rw -module "slh_maint_regs" -var "errors_q"
+
+// Entry state that test_slc_write_behind_hand_over samples every cycle
+public_flat_rw -module "slh_tracker_entry" -var "phase_q"
+public_flat_rw -module "slh_tracker_entry" -var "own_claim_q"
+public_flat_rw -module "slh_tracker_entry" -var "hold_q"
+public_flat_rw -module "slh_tracker_entry" -var "line_q"
+public_flat_rw -module "slh_tracker_entry" -var "write_need"
+public_flat_rw -module "slh_tracker_entry" -var "write_slc"
+public_flat_rw -module "slh_tracker_entry" -var "sv_claim"
+public_flat_rw -module "slh_tracker_entry" -var "clear_i"
