@@ -675,6 +675,8 @@ class MemoryBench:
                     return False
             return True
 
+        if self.w_count >= len(self.aw_sent):
+            raise CheckFailure(self.cycle, "a W burst", "its AW first", "no AW waiting for data")
         line, ident, aw_cycle = self.aw_sent[self.w_count]
         self.w_count += 1
         waiting = [w for w in self.memory.by_line[line]
