@@ -17,6 +17,9 @@ opt_clean
 [match *]
 gold-nomatch read
 gold-nomatch u_port.rd_i
+gold-nomatch u_port.serve_entry
+gold-nomatch u_port.serve_slot
+gold-nomatch u_port.serve_ready
 gold-nomatch u_port.u_reads.rd_i
 gold-nomatch u_port.u_reads.check_*
 gold-nomatch u_port.u_reads.wq_hit*

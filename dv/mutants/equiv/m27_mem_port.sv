@@ -16,6 +16,8 @@ module m27_mem_port
     output logic            queue_line_valid_o,
     output mem_queue_line_t queue_line_o,
 
+    input logic [NumEntries-1:0][NumEntries-1:0] entry_older_i,
+
     input  logic            wr_valid_i,
     input  mem_write_t      wr_i,
     output logic            wr_ready_o,
@@ -49,7 +51,9 @@ module m27_mem_port
     output axi_resp_e  write_error_resp_o,
     output logic       read_error_o,
     output line_addr_t read_error_line_o,
-    output axi_resp_e  read_error_resp_o
+    output axi_resp_e  read_error_resp_o,
+
+    output logic [NumEntries-1:0] read_late_o
 );
 
   // The tracker drives '0 between reads, and the mutant drives '1
