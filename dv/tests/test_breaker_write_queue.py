@@ -1,4 +1,4 @@
-"""A late snoop answer that makes one transaction fill the write queue, beside random traffic."""
+"""A late snoop answer in a transaction that fills its SLC way and its filter set, beside random traffic."""
 
 import random
 
@@ -103,7 +103,8 @@ async def fill_round(env, state, quiet=True):
     reaches the owner, which answers in time with dirty data, and the
     breaker, which answers late. The newcomer's ReadUnique of N takes the
     filter way that L's lookup freed, so the rewrite that keeps the breaker
-    present must evict another line of the set. Returns the lines written
+    present must evict another line of the set. The owner's line goes into
+    the SLC way that the write's lookup took. Returns the lines written
     to DRAM from the write on, the back-invalidation snoops of the set, the
     write's response and its cycles."""
     clusters = env.clusters
@@ -157,16 +158,14 @@ async def monitor_figures(env, requesters, bounds):
 @cocotb.test()
 async def test_breaker_write_queue(dut):
     """Cluster 3 answers every snoop late. In directed rounds, one snoopable
-    AXI write of a line that cluster 3 shares with a dirty owner puts the
-    SLC victim, the owner's in-time dirty line and the dirty line of the
-    back-invalidation that the filter rewrite starts into the write queue.
-    The same rounds then run beside random traffic of the other clusters
-    and saturated AXI ports, and every other requester's latency is taken
-    from the pins and the monitors. The specification bounds the others
-    only while every cluster keeps its snoop contract (Latency bound,
-    Broken contracts), so the bound check cannot be made here, and the
-    test reports the figures and fails. With +no_newcomer the newcomer's
-    read is left out, so the rewrite finds L's way still free."""
+    AXI write of a line that cluster 3 shares with a dirty owner evicts a
+    dirty SLC line, gets the owner's dirty line in time and rewrites a full
+    filter set. It must put at most two lines into the write queue (the
+    slot budget). The same rounds then run beside random traffic of the
+    other clusters and saturated AXI ports, and every other requester's
+    latency from the monitors must stay within its bound register with no
+    count over it (Latency bound, Broken contracts). With +no_newcomer the
+    newcomer's read is left out, so the rewrite finds L's way still free."""
     env = await start(dut, regions=regions(), seed=661, watchdog=RANDOM_CYCLES + 120_000)
     env.track_model = False
     rng = random.Random(env.seed)
@@ -192,9 +191,11 @@ async def test_breaker_write_queue(dut):
                      f"cycle) {[(cluster, hex(line), cycle) for cluster, line, cycle in backs]}, probe "
                      f"ReadUnique of L snooped the breaker {present} and got {probe_err.name}")
         expect_equal(env, f"round {number}: write that saw the late answer", resp, 2)
-        if state.line not in written or state.dirty_slc not in written:
-            env.fail(f"round {number}: the owner's in-time line or the SLC victim did not reach DRAM: "
-                     f"{[hex(line) for line in written]}")
+        if state.dirty_slc not in written:
+            env.fail(f"round {number}: the SLC victim did not reach DRAM: {[hex(line) for line in written]}")
+        if len(set(written)) > BUDGET_LINES:
+            env.fail(f"round {number}: the write put {len(set(written))} lines into the write queue, over the slot "
+                     f"budget of {BUDGET_LINES}: {[hex(line) for line in written]}")
     status = await env.regs.read(IRQ_STATUS)
     expect_equal(env, "snoop timeout raised", status & IRQ_SNOOP_TIMEOUT, IRQ_SNOOP_TIMEOUT)
 
@@ -241,6 +242,12 @@ async def test_breaker_write_queue(dut):
         env.deviation(f"the filter did not keep the late breaker present for L in every round: {probes}")
     if any(not traffic.requests for traffic in keepers) or any(not traffic.done for traffic in io):
         env.fail("the other requesters ran no traffic")
+    if any(count > BUDGET_LINES for count in random_counts):
+        env.fail(f"a write that saw the late answer put more than {BUDGET_LINES} lines into the write queue beside "
+                 f"traffic: {random_counts}")
+    if not random_counts:
+        env.fail("no round ran beside traffic")
+    if over:
+        env.fail(f"requesters over their bound while cluster {BREAKER} answers late: {over}")
+    checker.check(requesters=others)
     await final_image(env, sample=256, rng=random.Random(env.seed))
-    env.fail("no bound to check: the specification bounds the other requesters only while every cluster keeps its "
-             "snoop contract (Latency bound, Broken contracts). Observed " + summary)

@@ -987,11 +987,8 @@ module slh_tracker
   end
 
   // Lines one transaction puts into the write queue, victims included. The
-  // queue depth rests on two per transaction, which a timed-out snoop round
-  // can exceed (its dirty data goes to memory and the filter may allocate
-  // again), so such a transaction is not counted.
+  // queue depth rests on two per transaction, a timed-out one included.
   logic        [NumEntries-1:0][1:0] queue_lines_q;
-  entry_mask_t                       round_late_q;
   entry_mask_t                       queue_line_taken;
 
   always_comb begin
@@ -1004,19 +1001,13 @@ module slh_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_lines_q <= '0;
-      round_late_q  <= '0;
     end else begin
       for (int e = 0; e < NumEntries; e++) begin
         if (alloc_valid_i && (alloc_entry_i == entry_t'(e))) begin
           queue_lines_q[e] <= '0;
-          round_late_q[e]  <= 1'b0;
         end else begin
           if (queue_line_taken[e] && (queue_lines_q[e] != 2'd3)) begin
             queue_lines_q[e] <= queue_lines_q[e] + 2'd1;
-          end
-          if (snp_done_valid_i && (snp_done_i.entry == entry_t'(e)) &&
-              (snp_done_i.timed_out != '0)) begin
-            round_late_q[e] <= 1'b1;
           end
         end
       end
@@ -1063,7 +1054,7 @@ module slh_tracker
     `SLH_ASSERT(BufferGrantBounded, buf_wait_q[e] <= buf_limit)
     `SLH_ASSERT(ResponseGrantBounded, rsp_wait_q[e] < wait_t'(ResponseWaitLimit))
     `SLH_ASSERT(DataGrantBounded, dat_wait_q[e] <= wait_t'(DataWaitLimit))
-    `SLH_ASSERT(TwoQueueLinesPerTransaction, !round_late_q[e] |-> queue_lines_q[e] <= 2'd2)
+    `SLH_ASSERT(TwoQueueLinesPerTransaction, queue_lines_q[e] <= 2'd2)
   end
 
   // Back-invalidation keys: the heir is the oldest waiter, and the key stays

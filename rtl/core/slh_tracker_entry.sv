@@ -882,7 +882,9 @@ module slh_tracker_entry
   `SLH_ASSERT(AnsweredAccessWasReleased, rsp_access |-> released_i)
   `SLH_ASSERT(SnoopDataOnlyForOpenRound, (snoop_beat_now != '0) |-> round_busy)
   `SLH_ASSERT(BiDataOnlyForOpenRound, (bi_beat_now != '0) |-> bi_round_busy)
-  `SLH_ASSERT(PortLineOrBiLine, !(takes_buffer(op_q) && bi_claim))
+  // The port's line is dead once a timed-out outcome is decided, and only
+  // then can the filter rewrite of an AXI write bring a back-invalidation
+  `SLH_ASSERT(PortLineOrBiLine, takes_buffer(op_q) && bi_claim |-> resolved && timed_out)
   `SLH_ASSERT(BiWriteOnlyForClaim, bi_write_need_q |-> bi_claim)
   `SLH_ASSERT(BiSlcWriteToPinnedWay, want_bi_slc |-> bi_pin_valid_o)
   `SLH_ASSERT(
