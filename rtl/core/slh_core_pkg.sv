@@ -67,7 +67,10 @@ package slh_core_pkg;
     cluster_mask_t rewrite_presence;
     logic          rewrite_owner_valid;
     cluster_t      rewrite_owner;
-    // SlcDrop and SlcClean only
+    // FilterRewrite that also drops the named SLC way, or marks it dirty
+    logic          rewrite_drop;
+    logic          rewrite_dirty;
+    // SlcDrop, SlcClean and a FilterRewrite with either flag only
     slc_way_t      slc_way;
   } lookup_req_t;
 

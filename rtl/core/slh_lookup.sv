@@ -403,18 +403,28 @@ module slh_lookup
   logic      dram_read;
   slc_way_t  slc_way;
 
+  logic      named_drop;
+  logic      named_dirty;
+
+  assign named_drop = (stage2_req_q.kind == LookupSlcDrop) ||
+      ((stage2_req_q.kind == LookupFilterRewrite) && stage2_req_q.rewrite_drop);
+  assign named_dirty = (stage2_req_q.kind == LookupFilterRewrite) && stage2_req_q.rewrite_dirty;
+
   always_comb begin
     slc_plan = SlcPlanNone;
     unique case (stage2_req_q.kind)
       LookupAccess: slc_plan = decision.slc_plan;
       LookupSlcDrop: slc_plan = SlcPlanInvalidate;
+      LookupFilterRewrite:
+      slc_plan = stage2_req_q.rewrite_drop ? SlcPlanInvalidate :
+          stage2_req_q.rewrite_dirty ? SlcPlanSnoopData : SlcPlanNone;
       LookupSlcClean: slc_plan = SlcPlanClean;
       LookupSlcDirty: slc_plan = SlcPlanSnoopData;
       default: ;
     endcase
 
     // The way-addressed kinds name their way, the others look the line up
-    if ((stage2_req_q.kind == LookupSlcDrop) || (stage2_req_q.kind == LookupSlcClean)) begin
+    if (named_drop || named_dirty || (stage2_req_q.kind == LookupSlcClean)) begin
       slc_way  = stage2_req_q.slc_way;
       slc_fill = 1'b0;
     end else begin
@@ -431,14 +441,14 @@ module slh_lookup
     // write queue takes whole lines only
     dram_read  = (stage2_req_q.kind == LookupAccess) && decision.data_needed && !slc_hit
         && ((slc_plan == SlcPlanRead) || (slc_plan == SlcPlanWrite) || slc_fill);
-    slc_touch = slc_fill || (stage2_req_q.kind == LookupSlcDrop)
+    slc_touch = slc_fill || named_drop || named_dirty
         || (stage2_req_q.kind == LookupSlcClean)
         || (slc_hit && (slc_plan != SlcPlanNone) && (slc_plan != SlcPlanRead));
 
     slc_new = slc_set;
     unique case (slc_plan)
       SlcPlanWrite, SlcPlanSnoopData: begin
-        if (slc_hit) begin
+        if (slc_hit || named_dirty) begin
           slc_new.ways[slc_way].dirty = 1'b1;
         end
       end
@@ -448,7 +458,7 @@ module slh_lookup
         end
       end
       SlcPlanInvalidate: begin
-        if (slc_hit || (stage2_req_q.kind == LookupSlcDrop)) begin
+        if (slc_hit || named_drop) begin
           slc_new.ways[slc_way].valid = 1'b0;
           slc_new.ways[slc_way].dirty = 1'b0;
         end
@@ -586,7 +596,7 @@ module slh_lookup
   assign check_fill             = stage2_valid_q && slc_fill;
   assign check_best_effort_fill = check_fill && !stage2_req_q.time_critical;
   assign check_clean            = stage2_valid_q && (stage2_req_q.kind == LookupSlcClean);
-  assign check_drop             = stage2_valid_q && (stage2_req_q.kind == LookupSlcDrop);
+  assign check_drop             = stage2_valid_q && !retry && (named_drop || named_dirty);
   assign slc_named_line         = slc_set.ways[slc_way].line == line;
   assign rsp_named_way          = (rsp_o.kind == LookupSlcDrop) || (rsp_o.kind == LookupSlcClean);
 

@@ -63,19 +63,17 @@ module slh_tracker_decide
     state_o = result_i.grant_valid ? result_i.grant_state : StateI;
 
     if (timed_out) begin
-      // Dirty data that came in time goes to memory. Where the lookup already
-      // tagged the SLC way dirty (writes and the classes whose snoop data goes
-      // to the SLC), the line goes into that way, so the SLC victim and the
-      // back-invalidation of the filter rewrite stay the only queue lines.
-      // Elsewhere it goes to the write queue and the way is dropped, so no tag
-      // has to change after the lookup.
+      // Dirty data that came in time goes into the SLC way that the lookup
+      // pinned, and the filter rewrite marks that way dirty. The SLC victim and
+      // the back-invalidation of the rewrite then stay the only queue lines.
+      // Without a pinned way, and for a clean to physical storage, the line
+      // goes to the write queue instead and any SLC copy is dropped.
       err_o = ErrNonData;
       state_o = StateI;
       rewrite_o = result_i.filter_used;
       if (dirty_snoop) begin
         write_o = 1'b1;
-        write_slc_o = slc_target &&
-            (is_io_write(op_i) || (result_i.snoop_dirty_to_slc && (op_i != OpCleanPhysical)));
+        write_slc_o = result_i.slc_pin && (op_i != OpCleanPhysical);
         drop_o = slc_target && !write_slc_o;
       end else begin
         drop_o  = result_i.slc_fill;

@@ -351,6 +351,7 @@ module slh_tracker_entry
       .bi_claim_i           (bi_claim),
       .rewrite_need_i       (rewrite_need),
       .drop_need_i          (drop_need),
+      .rewrite_dirty_i      (write_slc),
       .write_need_i         (write_need),
       .victim_read_i        (want_victim_read),
       .slc_read_i           (want_slc_read),

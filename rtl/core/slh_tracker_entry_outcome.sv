@@ -70,6 +70,7 @@ module slh_tracker_entry_outcome
   logic          persist_need_q;
   logic          persist_wait_q;
   logic          drop_need_q;
+  logic          drop_in_rewrite_q;
   logic          rewrite_need_q;
   cluster_mask_t rewrite_presence_q;
   logic          rewrite_owner_valid_q;
@@ -125,6 +126,7 @@ module slh_tracker_entry_outcome
       persist_wait_q <= 1'b0;
       persist_barrier_q <= 1'b0;
       drop_need_q <= 1'b0;
+      drop_in_rewrite_q <= 1'b0;
       rewrite_need_q <= 1'b0;
       rewrite_presence_q <= '0;
       rewrite_owner_valid_q <= 1'b0;
@@ -133,6 +135,7 @@ module slh_tracker_entry_outcome
       if (adm_valid_i) begin
         resolved_q <= adm_error_i;
         write_merge_q <= 1'b0;
+        drop_in_rewrite_q <= 1'b0;
       end
 
       if (settle_i) begin
@@ -164,6 +167,7 @@ module slh_tracker_entry_outcome
 
       if (rewrite_taken_i) begin
         rewrite_need_q <= 1'b0;
+        drop_in_rewrite_q <= drop_taken_i;
       end
       if (drop_taken_i) begin
         drop_need_q <= 1'b0;
@@ -171,7 +175,7 @@ module slh_tracker_entry_outcome
       if (rewrite_retry_i) begin
         rewrite_need_q <= 1'b1;
       end
-      if (drop_retry_i) begin
+      if (drop_retry_i || (rewrite_retry_i && drop_in_rewrite_q)) begin
         drop_need_q <= 1'b1;
       end
     end
@@ -193,6 +197,7 @@ module slh_tracker_entry_outcome
   assign rewrite_o = decide_rewrite;
   assign write_whole_o = decide_write && (decide_strb == '1);
 
+  `SLH_ASSERT(RewriteTakesReadyDrop, rewrite_taken_i && drop_need_q |-> drop_taken_i)
   `SLH_ASSERT(FillWrittenOrDropped, settle_i && result_i.slc_fill |-> decide_write || decide_drop)
   `SLH_ASSERT(PersistDoneExpected, persist_done_i |-> persist_wait_q)
   `SLH_ASSERT(PersistBesideSlcWrite, persist_taken_i |-> !write_need_q || write_slc_q)

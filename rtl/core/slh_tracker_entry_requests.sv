@@ -23,6 +23,7 @@ module slh_tracker_entry_requests
     input logic bi_claim_i,
     input logic rewrite_need_i,
     input logic drop_need_i,
+    input logic rewrite_dirty_i,
     input logic write_need_i,
     input logic victim_read_i,
     input logic slc_read_i,
@@ -88,6 +89,13 @@ module slh_tracker_entry_requests
   assign want_rewrite = run_i && rewrite_need_i && !bi_claim_i && !lookup_busy_i;
   assign want_drop = run_i && drop_need_i && !write_need_i && !lookup_busy_i;
 
+  // A rewrite takes the drop with it, even ahead of a queue write of the line,
+  // so a late snoop answer costs one lookup after settling. Nobody reads the
+  // line before the hand-over, which waits for both.
+  logic rewrite_drop;
+
+  assign rewrite_drop = drop_need_i;
+
   // A request the pipeline did not take is offered again unchanged, even if
   // the entry was sent back to wait meanwhile. The lookup then retries it.
   logic         lookup_hold_q;
@@ -142,6 +150,8 @@ module slh_tracker_entry_requests
       lookup_o.line = bi_line_i;
     end else if (pick_rewrite) begin
       lookup_o.kind = LookupFilterRewrite;
+      lookup_o.rewrite_drop = rewrite_drop;
+      lookup_o.rewrite_dirty = rewrite_dirty_i && !rewrite_drop;
     end else begin
       lookup_o.kind = LookupSlcDrop;
     end
@@ -211,7 +221,7 @@ module slh_tracker_entry_requests
   assign pick_access_o = pick_access;
   assign bi_lookup_taken_o = lookup_req_o && lookup_grant_i && pick_bi_lookup;
   assign rewrite_taken_o = lookup_req_o && lookup_grant_i && pick_rewrite;
-  assign drop_taken_o = lookup_req_o && lookup_grant_i && pick_drop;
+  assign drop_taken_o = lookup_req_o && lookup_grant_i && (pick_drop || (pick_rewrite && rewrite_drop));
   assign bi_write_taken_o = (bi_slc_i && slc_grant_i && !victim_read_i && !slc_read_i) ||
       (bi_mem_i && mem_wr_grant_i);
   assign own_write_taken_o = (own_slc_i && slc_grant_i && !victim_read_i && !slc_read_i &&
