@@ -597,17 +597,16 @@ per-line age order at an urgent-first port.
        into the queue (its victim, the in-time dirty line and the dirty line
        of the back-invalidation that the filter rewrite starts).
      - medium
-     - Not designed out. Neither taking the late cluster out of admission
-       during its quarantine nor a larger queue keeps the other bounds,
-       because the lines come from other requesters' transactions at up to
-       one per slot against a drain of two lines per slot (latency bound,
-       Broken contracts). The specification states that the other
-       requesters' bounds hold only while every cluster keeps its snoop
-       contract, and the line count is checked only for transactions
-       without a late answer. A withheld CompAck no longer matters, because
-       its timer ends the hold where an in-time CompAck would.
-     - ``TwoQueueLinesPerTransaction`` in every test. No directed test of
-       the late case.
+     - The in-time dirty line goes into the SLC way that the lookup pinned,
+       and the rewrite's lookup marks that way dirty, so the victim and the
+       rewrite's back-invalidation are the only queue lines. A drop of an
+       unused way rides in the same lookup, so the work after settling
+       stays within the hold paths (latency bound, Broken contracts). A
+       rewrite that the lookup sends back still takes one lookup more than
+       counted, and stays open. A withheld CompAck no longer matters,
+       because its timer ends the hold where an in-time CompAck would.
+     - ``TwoQueueLinesPerTransaction`` in every test, timed out or not,
+       ``test_breaker_write_queue``, ``test_breaker_read_unique``
    * - RV4-5
      - A response channel that takes the tracker's urgent mask treats a
        best-effort entry with an open back-invalidation as urgent.

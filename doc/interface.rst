@@ -1097,8 +1097,11 @@ that cluster.
 * The requester gets an error (``ErrNonData``, no data, no unique grant).
   An AXI requester gets SLVERR, and an AXI write that times out writes
   nothing.
-* Dirty data that did arrive in time is written to memory before the line
-  is released. Any SLC copy of the line is replaced or dropped.
+* Dirty data that did arrive in time is written into the SLC way that the
+  transaction's lookup took, and that way is marked dirty. Without such a
+  way, and for a clean to physical storage, it goes to DRAM through the
+  write queue and any SLC copy of the line is dropped. A later transaction
+  on the line sees it either way.
 * The filter is rewritten. Presence keeps every cluster the round did not
   snoop (the requester included), the late clusters and the clusters that
   kept a copy. The old owner stays owner if it was not snooped, was late or
@@ -1116,13 +1119,15 @@ A back-invalidation that times out is logged as a lost line.
 A round that times out ends no later than a round answered in time on the
 contract's last cycle, so the late cluster never makes a round longer. What
 a late answer does cost is work after the round, in the transaction that
-saw it: the in-time dirty line goes to memory, the SLC way is dropped and
-the filter is rewritten, which can start one more back-invalidation. That
-transaction is usually another requester's, so the bounds of `Latency
-bound <latency.rst>`_ for requesters other than the late cluster hold only
-while every cluster keeps the snoop contract. A missing CompAck, by
-contrast, costs nothing beyond the CompAck contract (see `Responses and
-CompAck`_).
+saw it, which is usually another requester's. That work (one write of the
+in-time line, one lookup that rewrites the filter and drops or marks the
+SLC way, and at most one back-invalidation) stays within what `Latency
+bound <latency.rst>`_ counts for every transaction, and the transaction
+puts at most two lines into the write queue. So the other requesters keep
+their bounds while one cluster breaks the snoop contract, except for a
+rewrite that must repeat its lookup (see the Broken contracts part of the
+latency bound). A missing CompAck costs nothing beyond the CompAck contract
+(see `Responses and CompAck`_).
 
 Back-invalidation
 ~~~~~~~~~~~~~~~~~

@@ -554,32 +554,93 @@ CompAck checks this.
 A late snoop answer is different. The round itself ends no later than one
 answered in time, because the engine gives up in the cycle that the latest
 in-time answer reaches it. The cost is in the transaction that saw the late
-answer, which is usually another requester's:
+answer, which is usually another requester's. After settling it answers
+with an error, writes any dirty line that came in time, gives back an SLC
+way that gets no data, and rewrites the filter so that the late cluster
+stays present. The rewrite allocates a filter entry when the line is no
+longer in the filter, so it can start one back-invalidation.
 
-* it writes the in-time dirty line to the write queue, then drops its SLC
-  way, and it rewrites the filter, each a grant of its own after settling,
-  so its hold can exceed ``H`` by up to two lookups with their waits;
-* it can put four lines into the write queue instead of two, because the
-  dirty line goes to memory and the rewrite can start a second
-  back-invalidation (design review RV4-4);
-* with lookups run ahead, the entry behind it must look up again.
+Taking the late cluster out of admission while its quarantine lasts would
+not help, because the work arises in other requesters' transactions, which
+can be admitted at one per slot. A larger write queue would not help
+either, because such transactions could add lines faster than DRAM drains
+two per slot. So we keep the timed-out transaction itself inside the
+budgets that every transaction already has in the bound:
 
-We looked at two ways of keeping the other requesters' bounds, and neither
-does it. Taking the late cluster out of admission while its quarantine lasts
-changes none of the three costs. They arise in the transactions of other
-requesters that snoop the late cluster's lines, the cluster stays present
-in the filter for all of those lines, and its slots are reclaimed by the
-others, so up to one such transaction can still be admitted per slot.
-Sizing the queue for it cannot work either. With one such transaction per
-slot the queue gets up to four lines every 8 cycles, while DRAM drains at
-most two (8 W beats), so no finite queue holds the difference. We built
-neither. Keeping the bounds needs the timed-out transaction itself to stay
-inside its budget, for example by writing the in-time dirty line into the
-SLC way that its lookup already allocated and by rewriting the filter into
-the way that its own lookup freed, and a hold path that counts the rewrite.
-Until then the bounds of the other requesters hold only while every cluster
-keeps its snoop contract. The DRAM term holds only while DRAM keeps its
-40-cycle limit.
+* The dirty line that came in time goes into the SLC way that the lookup
+  pinned for the transaction, and the rewrite's lookup marks that way
+  dirty. Only a transaction without a pinned way, and a clean to physical
+  storage, write the line to the write queue instead, and they drop any
+  SLC copy of it.
+* A drop of an unused way rides in the rewrite's lookup too, even ahead of
+  a queue write of the line, because nobody reads the line before the
+  hand-over, which waits for both.
+
+The table gives the write-queue lines of each class after a timeout. A line
+that the lookup left in the filter needs a rewrite allocation only if a
+newcomer in its filter set chose it as a victim during the round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 30 24
+
+   * - Class
+     - SLC victim
+     - Dirty line from the round
+     - Rewrite back-invalidation
+   * - Snoopable AXI write, CleanInvalid
+     - when it fills a way
+     - into its pinned way, or to the queue when it has none (and so no
+       victim)
+     - possible, because the lookup removed the filter entry
+   * - MakeInvalid
+     - none
+     - queue
+     - possible, as above
+   * - ReadUnique, CleanUnique, MakeUnique, CleanShared, clean to outer
+       cache
+     - when it fills a way
+     - into its pinned way, or to the queue when it has none
+     - only after an eviction during the round
+   * - Clean to physical storage
+     - none
+     - queue
+     - only after an eviction during the round
+   * - ReadShared, snoopable AXI read
+     - when it fills a way
+     - none, because only the owner is snooped
+     - only after an eviction during the round
+
+Every row has at most two lines. For example, a snoopable full-line AXI
+write of line L, which cluster 1 holds dirty and cluster 3 shares, fills
+SLC way 0 over a dirty line D and removes L from the filter. Cluster 1
+answers in time and cluster 3 late. Meanwhile a ReadUnique of another line
+of the full filter set has taken the filter entry that L left, so the
+rewrite back-invalidates a third line of the set. D and that line's dirty
+data are the two queue lines, and cluster 1's line stays in way 0 as a
+dirty line. The tracker's ``TwoQueueLinesPerTransaction`` checks two lines
+for every transaction, timed out or not.
+
+The other uses of the shared resources stay within `Grants ahead`_ as
+well. The work after settling is one SLC or queue write and one lookup,
+as for a transaction that drops a way, and the back-invalidation of the
+rewrite is the one each transaction may start, because a round that can
+time out needs a filter hit and only a miss allocates at the access. The
+hold of a timed-out entry therefore has only the paths of ``H``. The entry
+behind looks up only after its release (``LookupAfterHandOver``), which
+waits for the rewrite, so it reads the rewritten filter and looks up once.
+
+One case stays open. The lookup sends a rewrite back when a lookup just
+ahead of it chose the same line as its filter victim, and the rewrite then
+takes a second lookup, one more than `Grants ahead`_ counts. This needs a
+newcomer to evict the line from the filter in those few cycles. Apart from it, the
+other requesters keep their bounds while one cluster breaks its snoop
+contract. ``test_breaker_write_queue`` runs the AXI write example above on
+three seeds, alone and beside random traffic, and checks the queue lines
+and every other requester against its bound register.
+``test_breaker_read_unique`` checks that a timed-out ReadUnique leaves the
+owner's line dirty in the way it filled. The DRAM term holds only while
+DRAM keeps its 40-cycle limit.
 
 Why each term appears once
 --------------------------
