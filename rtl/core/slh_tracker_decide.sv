@@ -63,14 +63,18 @@ module slh_tracker_decide
     state_o = result_i.grant_valid ? result_i.grant_state : StateI;
 
     if (timed_out) begin
-      // Dirty data that came in time goes to memory, and the SLC way it would
-      // have used is dropped, so no tag has to change after the lookup.
+      // Dirty data that came in time goes into the SLC way that the lookup
+      // pinned, and the filter rewrite marks that way dirty. The SLC victim and
+      // the back-invalidation of the rewrite then stay the only queue lines.
+      // Without a pinned way, and for a clean to physical storage, the line
+      // goes to the write queue instead and any SLC copy is dropped.
       err_o = ErrNonData;
       state_o = StateI;
       rewrite_o = result_i.filter_used;
       if (dirty_snoop) begin
         write_o = 1'b1;
-        drop_o  = slc_target;
+        write_slc_o = result_i.slc_pin && (op_i != OpCleanPhysical);
+        drop_o = slc_target && !write_slc_o;
       end else begin
         drop_o  = result_i.slc_fill;
         // The SLC line read for a clean to physical storage still goes out

@@ -362,6 +362,7 @@ module slh_tracker_entry
       .bi_claim_i           (bi_claim),
       .rewrite_need_i       (rewrite_need),
       .drop_need_i          (drop_need),
+      .rewrite_dirty_i      (write_slc),
       .write_need_i         (write_need),
       .victim_read_i        (want_victim_read),
       .slc_read_i           (want_slc_read),
@@ -901,7 +902,9 @@ module slh_tracker_entry
   `SLH_ASSERT(AnsweredAccessWasReleased, rsp_access |-> released_i)
   `SLH_ASSERT(SnoopDataOnlyForOpenRound, (snoop_beat_now != '0) |-> round_busy)
   `SLH_ASSERT(BiDataOnlyForOpenRound, (bi_beat_now != '0) |-> bi_round_busy)
-  `SLH_ASSERT(PortLineOrBiLine, !(takes_buffer(op_q) && bi_claim))
+  // The port's line is dead once a timed-out outcome is decided, and only
+  // then can the filter rewrite of an AXI write bring a back-invalidation
+  `SLH_ASSERT(PortLineOrBiLine, takes_buffer(op_q) && bi_claim |-> resolved && timed_out)
   `SLH_ASSERT(BiWriteOnlyForClaim, bi_write_need_q |-> bi_claim)
   `SLH_ASSERT(BiSlcWriteToPinnedWay, want_bi_slc |-> bi_pin_valid_o)
   `SLH_ASSERT(
