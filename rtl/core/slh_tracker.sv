@@ -644,6 +644,46 @@ module slh_tracker
     end
   end
 
+  // What a new transaction finds ahead of it on its line, for the check of
+  // its whole latency
+  seen_t                        adm_seen;
+  op_e         [NumEntries-1:0] entry_op;
+  entry_mask_t                  entry_broken;
+  logic                         contract_broken;
+
+`ifdef SLH_ASSERTS_ON
+  always_comb begin
+    adm_seen = '0;
+    for (int x = 0; x < NumEntries; x++) begin
+      if (own_claim[x] && (line[x] == adm_i.req.line) && (entry_t'(x) != adm_i.entry)) begin
+        if (32'(requester[x]) == MaintRequester) begin
+          adm_seen.engine += 4'd1;
+        end else begin
+          adm_seen.peers += 4'd1;
+        end
+        if (drops_line(entry_op[x])) begin
+          adm_seen.dropping += 4'd1;
+        end
+      end
+      if (bi_claim[x] && (bi_line[x] == adm_i.req.line)) begin
+        adm_seen.back_inval = 1'b1;
+      end
+      if (busy[x] && (entry_t'(x) != adm_i.entry) &&
+          (own_urgent[x] == adm_i.region.time_critical)) begin
+        adm_seen.older += 4'd1;
+      end
+    end
+    if (answer_valid && lookup_rsp_i.back_inval_valid &&
+        (lookup_rsp_i.back_inval_line == adm_i.req.line)) begin
+      adm_seen.back_inval = 1'b1;
+    end
+  end
+`else
+  assign adm_seen = '0;
+`endif
+
+  assign contract_broken = entry_broken != '0;
+
   // Entries
   for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
     slh_tracker_entry #(
@@ -665,6 +705,10 @@ module slh_tracker
         .bi_released_i      (bi_released[e]),
         .bi_urgent_i        (bi_urgent[e]),
         .bi_inherit_i       (bi_inherit[e]),
+        .seen_i             (adm_seen),
+        .contract_broken_i  (contract_broken),
+        .broken_o           (entry_broken[e]),
+        .op_o               (entry_op[e]),
         .busy_o             (busy[e]),
         .own_claim_o        (own_claim[e]),
         .hold_o             (hold[e]),

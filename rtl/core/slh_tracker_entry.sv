@@ -39,6 +39,10 @@ module slh_tracker_entry
     input  logic       bi_released_i,
     input  logic       bi_urgent_i,
     input  logic       bi_inherit_i,
+    input  seen_t      seen_i,
+    input  logic       contract_broken_i,
+    output logic       broken_o,
+    output op_e        op_o,
     output logic       busy_o,
     output logic       own_claim_o,
     output logic       hold_o,
@@ -802,11 +806,16 @@ module slh_tracker_entry
       .snoop_late_i     (timed_out),
       .dram_error_i     (dram_err),
       .dram_late_i      (mem_rd_late_i),
-      .compack_miss_i   (compack_miss_o)
+      .compack_miss_i   (compack_miss_o),
+      .seen_i           (seen_i),
+      .restart_i        (restart),
+      .contract_broken_i(contract_broken_i),
+      .broken_o         (broken_o)
   );
 
   // Outputs
   assign busy_o = phase_q != PhaseFree;
+  assign op_o = op_q;
   assign own_claim_o = own_claim_q;
   assign hold_o = hold_q;
   assign line_o = line_q;

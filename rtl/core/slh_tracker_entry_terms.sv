@@ -4,7 +4,9 @@
 // through it and assert the figure of the entry's class when the term ends. A
 // term counts from the first cycle in which the entry is released and the SLC
 // writes of the entries ahead are taken, and again after the lookup sends the
-// entry back behind a back-invalidation, which is a term of its own.
+// entry back behind a back-invalidation, which is a term of its own. The
+// whole latency of the transaction is checked too, against the bound for the
+// chain it found ahead of it.
 // Terms that rest on a contract (snoop, DRAM read in time and without error)
 // are not checked for a transaction that saw that contract broken. A missing
 // CompAck is no exception, because its timer ends the hold in the cycle an
@@ -49,7 +51,14 @@ module slh_tracker_entry_terms
     input logic snoop_late_i,
     input logic dram_error_i,
     input logic dram_late_i,
-    input logic compack_miss_i
+    input logic compack_miss_i,
+
+    // Whole transaction: what it found ahead at admission, a later
+    // back-invalidation ahead, and a broken contract anywhere in the tracker
+    input  seen_t seen_i,
+    input  logic  restart_i,
+    input  logic  contract_broken_i,
+    output logic  broken_o
 );
 
 `ifdef SLH_ASSERTS_ON
@@ -193,9 +202,90 @@ module slh_tracker_entry_terms
   `SLH_ASSERT(TermH, hold_checked && !maintenance && !own_claim_i |-> hold_q + 1 <= limit_h)
   `SLH_ASSERT(TermHm, hold_checked && maintenance && !own_claim_i |-> hold_q + 1 <= limit_hm)
   `SLH_ASSERT(TermB, bi_open_q && !bi_broken_q && !bi_claim_i |-> bi_q + 1 <= limit_b)
+
+  // Whole transaction, from the first cycle of its slot to its last response
+  // beat, against the bound for the chain it saw. A later back-invalidation
+  // that sends the entry back is added, and a contract broken by any entry
+  // while we are in flight excuses the check, because a predecessor's broken
+  // contract can stretch its hold.
+  logic   broken_now;
+  logic   contract_broken_q;
+  seen_t  seen_q;
+  logic   whole_open_q;
+  logic   whole_broken_q;
+  count_t whole_q;
+  count_t whole_limit;
+
+  // A broken contract marks the entry until its next admission, so that the
+  // entries behind it are excused for as long as it can still hold them
+  assign broken_now = snoop_late_i || dram_error_i || dram_late_i || (bi_done_i && bi_late_i);
+  assign broken_o   = broken_now || contract_broken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      contract_broken_q <= 1'b0;
+    end else if (adm_valid_i) begin
+      contract_broken_q <= 1'b0;
+    end else if (broken_now) begin
+      contract_broken_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= '0;
+      whole_open_q <= 1'b0;
+      whole_broken_q <= 1'b0;
+      whole_q <= '0;
+    end else begin
+      if (adm_valid_i) begin
+        seen_q <= seen_i;
+        whole_open_q <= 1'b1;
+        whole_broken_q <= 1'b0;
+        whole_q <= '0;
+      end else begin
+        if (restart_i) begin
+          seen_q.back_inval <= 1'b1;
+        end
+        if (whole_open_q && (whole_q != '1)) begin
+          whole_q <= whole_q + 1'b1;
+        end
+        if (contract_broken_i) begin
+          whole_broken_q <= 1'b1;
+        end
+        if (last_response_i) begin
+          whole_open_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic write_data;
+
+  assign write_data = takes_buffer(op_i);
+  assign whole_limit = transaction_bound(
+      Build,
+      requester_i,
+      urgent_i,
+      write_data,
+      snoop_timeout_i,
+      compack_timeout_i,
+      urgent_hosts_i,
+      tc_entries_i,
+      seen_q
+  ) + ((op_i == OpCleanPhysical) ? count_t'(MemPersistWaitCycles) : '0);
+
+  // The admission reached the tracker one cycle after the slot started
+  `SLH_ASSERT(
+      TermWhole,
+      whole_open_q && !whole_broken_q && !contract_broken_i && last_response_i |-> whole_q + count_t'(AdmissionCycles) <= whole_limit)
+  `SLH_COVER(TermWholeEnds, whole_open_q && !whole_broken_q && last_response_i)
+  `SLH_COVER(TermWholeBackInval, whole_open_q && seen_q.back_inval && last_response_i)
   `SLH_COVER(TermSWpEnds, persist_checked && last_response_i)
   `SLH_COVER(TermSEnds, service_checked && last_response_i)
   `SLH_COVER(TermBEnds, bi_open_q && !bi_claim_i)
+`else
+  assign broken_o = 1'b0;
 `endif
 
   // Ports that only the checks read
@@ -223,7 +313,10 @@ module slh_tracker_entry_terms
     snoop_late_i,
     dram_error_i,
     dram_late_i,
-    compack_miss_i
+    compack_miss_i,
+    seen_i,
+    restart_i,
+    contract_broken_i
   };
 
 endmodule

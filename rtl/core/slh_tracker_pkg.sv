@@ -349,4 +349,291 @@ package slh_tracker_pkg;
     return limits;
   endfunction
 
+  // Whole-transaction bound
+  //
+  // A chain entry's paths with no grant ahead of it and with its line passed,
+  // so its only source is the snoop round. Every wait at a shared resource is
+  // counted once over the whole latency in the interference term instead.
+  function automatic int unsigned entry_lookup_cycles();
+    return LookupGrantCycles + LookupCycles;
+  endfunction
+
+  function automatic int unsigned entry_settled(logic [7:0] snoop_timeout, logic write_data);
+    return entry_lookup_cycles() + longer(snoop_round_cycles(snoop_timeout), SlcReadCycles) +
+        (write_data ? BufferReadCycles : 0);
+  endfunction
+
+  function automatic int unsigned entry_service(int unsigned channel, logic [7:0] snoop_timeout,
+                                                logic write_data);
+    return entry_settled(snoop_timeout, write_data) + ResponseCycles + channel;
+  endfunction
+
+  // Hold paths after settling: response and CompAck (not for the engine),
+  // victim read then SLC write, write-queue write, drop of an unused way and
+  // pass of the line
+  function automatic int unsigned entry_hold(int unsigned channel, logic [7:0] snoop_timeout,
+                                             logic [7:0] compack_timeout, logic engine);
+    int unsigned settled;
+    int unsigned victim;
+    int unsigned hold;
+    settled = entry_settled(snoop_timeout, !engine);
+    victim = entry_lookup_cycles() + VictimAcceptCycles;
+    hold = settled + ResponseCycles + channel;
+    if (!engine) begin
+      hold += 32'(compack_timeout) + CompAckPathCycles;
+    end
+    hold = longer(hold, longer(settled, victim) + SnoopWriteCycles);
+    hold = longer(hold, settled + WriteVictimCycles + SnoopWriteCycles);
+    hold = longer(hold, settled + entry_lookup_cycles() + 1);
+    return longer(hold, settled + PassCycles);
+  endfunction
+
+  function automatic int unsigned back_inval_cycles(logic [7:0] snoop_timeout);
+    return snoop_round_cycles(snoop_timeout) + entry_lookup_cycles() +
+        longer(1, WriteVictimCycles) + SnoopWriteCycles;
+  endfunction
+
+  // DRAM read beyond the snoop round it overlaps. An address already offered
+  // cannot be taken back, so a read waits for one grant even with nothing
+  // older.
+  function automatic int unsigned dram_beyond_round(logic [7:0] snoop_timeout);
+    int unsigned dram;
+    dram = DramGrantCycles + DramReadCycles;
+    return (dram > snoop_round_cycles(
+        snoop_timeout
+    )) ? dram - snoop_round_cycles(
+        snoop_timeout
+    ) : 0;
+  endfunction
+
+  // Uses of the shared resources, weighted by the cycles of one grant: every
+  // use of an older transaction off our chain (own, started and inherited
+  // back-invalidation), the uses of a chain predecessor outside its hold
+  // (its SLC write after the hand-over and the two back-invalidations), and
+  // the back-invalidation of our own entry
+  typedef struct packed {
+    logic [7:0] buffer;
+    logic [7:0] lookup;
+    logic [7:0] round;
+    logic [7:0] slc;
+    logic [7:0] read;
+    logic [7:0] write;
+  } cost_t;
+
+  function automatic cost_t off_chain_cost(build_e build);
+    uses_t uses;
+    cost_t cost;
+    uses = transaction_uses(build);
+    // The port buffer bus also carries the pass to the entry behind
+    cost.buffer = uses.buffer + 8'd1;
+    cost.lookup = uses.entry;
+    cost.round = uses.round;
+    cost.slc = uses.slc;
+    cost.read = 8'(DramGrantCycles) * uses.read;
+    cost.write = uses.write;
+    return cost;
+  endfunction
+
+  function automatic cost_t on_chain_cost(build_e build);
+    cost_t cost;
+    int unsigned back_inval;
+    back_inval = (build == BuildHn) ? 1 : 0;
+    cost.buffer = 8'd0;
+    cost.lookup = 8'(2 * back_inval * BackInvalLookups);
+    cost.round = 8'(2 * back_inval * BackInvalRounds);
+    cost.slc = 8'(1 + back_inval * (2 * BackInvalSlcAccesses + OwnSlcAccesses));
+    cost.read = 8'd0;
+    cost.write = 8'(2 * back_inval * BackInvalWrites);
+    return cost;
+  endfunction
+
+  function automatic cost_t own_back_inval_cost(build_e build);
+    cost_t cost;
+    cost = '0;
+    if (build == BuildHn) begin
+      cost.lookup = 8'(BackInvalLookups);
+      cost.round = 8'(BackInvalRounds);
+      cost.slc = 8'(BackInvalSlcAccesses);
+      cost.write = 8'(BackInvalWrites);
+    end
+    return cost;
+  endfunction
+
+  function automatic int unsigned cost_sum(cost_t cost);
+    return 32'(cost.buffer) + 32'(cost.lookup) + 32'(cost.round) + 32'(cost.slc) +
+        32'(cost.read) + 32'(cost.write);
+  endfunction
+
+  // Best-effort turns that fall among n time-critical grants at each resource
+  // but the SLC data port, whose victim reads count too
+  function automatic int unsigned cost_turns(cost_t cost);
+    return ((32'(cost.buffer) >> BestEffortTurnShift) +
+            (32'(cost.lookup) >> BestEffortTurnShift) +
+            (32'(cost.round) >> BestEffortTurnShift) +
+            ((32'(cost.read) / DramGrantCycles) >> BestEffortTurnShift) * DramGrantCycles +
+            (32'(cost.write) >> BestEffortTurnShift));
+  endfunction
+
+  function automatic cost_t cost_scaled(cost_t cost, int unsigned count);
+    cost_t scaled;
+    scaled.buffer = 8'(32'(cost.buffer) * count);
+    scaled.lookup = 8'(32'(cost.lookup) * count);
+    scaled.round = 8'(32'(cost.round) * count);
+    scaled.slc = 8'(32'(cost.slc) * count);
+    scaled.read = 8'(32'(cost.read) * count);
+    scaled.write = 8'(32'(cost.write) * count);
+    return scaled;
+  endfunction
+
+  function automatic cost_t cost_added(cost_t a, cost_t b);
+    cost_t sum;
+    sum.buffer = a.buffer + b.buffer;
+    sum.lookup = a.lookup + b.lookup;
+    sum.round = a.round + b.round;
+    sum.slc = a.slc + b.slc;
+    sum.read = a.read + b.read;
+    sum.write = a.write + b.write;
+    return sum;
+  endfunction
+
+  // Requests on the critical path of one chain entry, weighted by the cycles
+  // of a grant, where a best-effort turn can already be due: the port buffer
+  // read, the lookup, the DRAM address, the victim read and SLC write after
+  // settling or the pass, and the victim read of another entry that it may
+  // wait for before release. A back-invalidation adds its round, its lookup
+  // and its write, and the lookup it sends back one more.
+  localparam int unsigned EntryTurnCycles = 1 + 1 + DramGrantCycles + 2 + 1;
+  localparam int unsigned BackInvalTurnCycles = 3 + 1;
+
+  // Before release an entry can wait for the victim read of another entry on
+  // its line: the claim lasts to the read's grant, and the entry is released
+  // in the next cycle
+  localparam int unsigned VictimClaimCycles = 2;
+
+  // What a transaction saw ahead of it on its chain
+  typedef struct packed {
+    logic [3:0] peers;
+    logic [3:0] engine;
+    logic [3:0] dropping;
+    logic       back_inval;
+    logic [3:0] older;
+  } seen_t;
+
+  function automatic logic drops_line(op_e op);
+    return (op == OpMakeUnique) || (op == OpMakeInvalid);
+  endfunction
+
+  // Bound from the first cycle of the admitting slot to the last response
+  // beat, for what the transaction saw: the entries ahead of it by kind, a
+  // back-invalidation ahead, and the older transactions of its class live at
+  // its admission. Each line read from the SLC or DRAM is counted once: by
+  // the first entry that needs it, and again behind every entry that passes
+  // nothing (one that dropped snoop data, or a back-invalidation).
+  localparam int unsigned AdmissionCycles = 2;
+
+  function automatic term_t transaction_bound(
+      build_e build, requester_t requester, logic urgent, logic write_data,
+      logic [7:0] snoop_timeout, logic [7:0] compack_timeout, requester_mask_t urgent_hosts,
+      tc_entries_t tc_entries, seen_t seen);
+    cost_t       interference;
+    int unsigned own_channel;
+    int unsigned longest;
+    int unsigned chain;
+    int unsigned off_chain;
+    int unsigned reads;
+    int unsigned base;
+    int unsigned turns;
+    int unsigned victims;
+
+    longest = 0;
+    for (int r = 0; r < NumRequesters; r++) begin
+      if (!urgent || (urgent_entries(build, requester_t'(r), urgent_hosts, tc_entries) != 0)) begin
+        longest = longer(
+            longest,
+            channel_cycles(
+                requester_entries(
+                    build, requester_t'(r)
+                ),
+                urgent_entries(
+                    build, requester_t'(r), urgent_hosts, tc_entries
+                ),
+                urgent)
+        );
+      end
+    end
+    own_channel = channel_cycles(
+        requester_entries(
+            build, requester
+        ),
+        urgent_entries(
+            build, requester, urgent_hosts, tc_entries
+        ),
+        urgent
+    );
+
+    chain = 32'(seen.peers) + 32'(seen.engine);
+    off_chain = (32'(seen.older) > chain) ? 32'(seen.older) - chain : 0;
+    // Every extra read needs an entry that passes nothing ahead of it and a
+    // reader behind it, which is a peer that drops nothing or ourselves
+    reads = 1 + 32'(seen.dropping) + 32'(seen.back_inval);
+    if (reads > 32'(seen.peers) - 32'(seen.dropping) + 1) begin
+      reads = 32'(seen.peers) - 32'(seen.dropping) + 1;
+    end
+
+    // Chain with every wait at zero
+    base = AdmissionCycles + 32'(seen.peers) * entry_hold(
+        longest, snoop_timeout, compack_timeout, 1'b0
+    ) + 32'(seen.engine) * entry_hold(
+        channel_cycles(
+            requester_entries(
+                build, requester_t'(MaintRequester)
+            ),
+            urgent_entries(
+                build, requester_t'(MaintRequester), urgent_hosts, tc_entries
+            ),
+            urgent
+        ),
+        snoop_timeout,
+        compack_timeout,
+        1'b1
+    ) + reads * dram_beyond_round(
+        snoop_timeout
+    ) + (chain + 1 + 32'(seen.back_inval)) * VictimClaimCycles;
+    if (seen.back_inval) begin
+      base += back_inval_cycles(snoop_timeout) + entry_lookup_cycles();
+    end
+    if (32'(requester) == MaintRequester) begin
+      base += entry_hold(own_channel, snoop_timeout, compack_timeout, 1'b1);
+    end else begin
+      base += entry_service(own_channel, snoop_timeout, write_data);
+    end
+
+    // Interference
+    interference = cost_added(
+        cost_scaled(
+            off_chain_cost(build), off_chain
+        ),
+        cost_added(
+            cost_scaled(on_chain_cost(build), chain), own_back_inval_cost(build))
+    );
+    turns = (chain + 1) * EntryTurnCycles + (seen.back_inval ? BackInvalTurnCycles : 0);
+    if (urgent) begin
+      base += cost_sum(interference) + turns + cost_turns(interference);
+      // Every victim read goes first at the SLC data port: one of each other
+      // entry and one of each transaction admitted while we are in flight.
+      // They also run up the time-critical grants before a turn there.
+      victims = 0;
+      for (int step = 0; step < 16; step++) begin
+        victims = (NumEntries - 1) +
+            (base + victims + ((32'(interference.slc) + victims) >> BestEffortTurnShift)) / SlotCycles;
+      end
+      base += victims + ((32'(interference.slc) + victims) >> BestEffortTurnShift);
+    end else begin
+      // A run of time-critical grants, victim reads included, before every
+      // best-effort grant ahead of ours and before each of our own
+      base += (BestEffortTurn + 1) * cost_sum(interference) + BestEffortTurn * turns;
+    end
+    return term_t'(base);
+  endfunction
+
 endpackage
