@@ -2,7 +2,7 @@
 
 import cocotb
 
-from lib.bounds import line_terms
+from lib.bounds import term_figures
 from lib.latency import LatencyChecker
 from lib.mem_queue import check_bounds
 from lib.registers import CLUSTERS, IO_PORTS, RegionSetting
@@ -80,7 +80,7 @@ async def test_latency_clean_physical(dut):
         await task
     env.dram.slowest = False
 
-    service = line_terms(2, regions()[0], regions(), 0, write_data=False).service
+    service = term_figures(2, regions()[0], regions(), write_data=False).service
     env.log.info(f"reads behind a clean to physical storage took {waits} cycles from request to last beat, "
                  f"against S = {service} for the service alone, and {ahead} write responses of other lines came while "
                  "each clean waited")

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
 from lib.admission import TC_ENTRIES
-from lib.bounds import line_terms, slot_wait
+from lib.bounds import line_terms, slot_wait, term_figures
 from lib.cluster_agent import COMPACK_CONTRACT, SNOOP_CONTRACT, SnoopPlan
 from lib.latency import CLUSTER_ELIGIBLE, LatencyChecker, line_bound, reset_table
 from lib.maint import CMD_START, MAINT_CMD, Maintenance, by_address
@@ -272,6 +272,7 @@ async def test_latency_worst_case(dut):
     bound = line_bound(MEASURED, region, reset_table(), env.model.regions, write_data=False, tc_entries=TC_LIMITS)
     terms = line_terms(MEASURED, region, env.model.regions, slot_wait(reset_table(), MEASURED), write_data=False,
                        tc_entries=TC_LIMITS)
+    hold = term_figures(MEASURED, region, env.model.regions, write_data=False, tc_entries=TC_LIMITS).hold
     env.log.info(f"frame starts in cycle {first}, cluster {MEASURED} eligible in cycle {eligible}")
     env.log.info(f"  engine clean of L snoops cluster 3 in cycle {engine[0].cycle}, answered "
                  f"{engine[0].response_cycle}, done interrupt in cycle {maint.watch.cycle}")
@@ -283,16 +284,15 @@ async def test_latency_worst_case(dut):
         pin_log(env, f"cluster {cluster}", txns[(cluster, chain_line)])
     pin_log(env, f"cluster {MEASURED}", measured)
     env.log.info(f"  gaps between the chain's last response beats: "
-                 f"{[later - earlier for earlier, later in zip(ends, ends[1:])]}, against H = {terms.hold}")
+                 f"{[later - earlier for earlier, later in zip(ends, ends[1:])]}, against the hold term {hold}")
     env.log.info(f"  DRAM reads at the limit: {len(reads)}, write queue entries the AXI ports made: "
                  f"{env.dram.writes_done}")
     # The measured request cannot be eligible before the second cycle after
     # its slot started, because the evicting request is ahead of it in the port
     monitored = await env.regs.read(MAX_LATENCY)
     env.log.info(f"worst case: measured {monitored} cycles (MAX_LATENCY), {latency} from the second cycle after "
-                 f"the slot start, bound {bound} (W {terms.wait} + A {terms.admission} + {terms.others} x H "
-                 f"{terms.hold} + Hm {terms.maintenance_hold} + B {terms.back_invalidation} + S {terms.service}), "
-                 f"required at most {REQUIRED_BOUND}")
+                 f"the slot start, bound {bound} (W {terms.wait} + {terms.after_admission} from the slot start for "
+                 f"{terms.seen} with {terms.reads} line reads), required at most {REQUIRED_BOUND}")
     if not latency - 2 <= monitored <= latency:
         env.fail(f"MAX_LATENCY[{MEASURED}] is {monitored}, the pins allow {latency - 2} to {latency}")
     if monitored > bound:

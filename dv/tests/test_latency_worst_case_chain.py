@@ -51,9 +51,11 @@ TC_LIMIT = 2
 ALL_CLUSTERS_TWO = 0xAA
 
 # Contract and structure figures (latency bound section)
-CLUSTER_READ_ENTRIES = 11
 LOOKUP, SNOOP_ROUND, DRAM_READ, SLC_READ, RESPONSE, COMPACK, WRITE = 3, 32, 46, 4, 2, 5, 5
-VICTIM_PATH, DROP, ADMISSION, URGENT_RUN, SLC_CONTENDERS = 6, 4, 3, 8, 15
+VICTIM_PATH, ADMISSION, URGENT_RUN, ENTRIES = 6, 2, 8, 16
+LOOKUP_GRANT, DRAM_GRANT, BUFFER_READ, PASS, VICTIM_CLAIM = 1, 2, 1, 2, 2
+# Turn cycles on one chain entry's critical path and on a back-invalidation's
+ENTRY_TURNS, BACK_INVAL_TURNS = 7, 4
 
 
 def regions():
@@ -70,52 +72,48 @@ def regions():
     ]
 
 
-def turns(count):
-    return 1 + count // URGENT_RUN
-
-
 def cluster_read_bound(slot_gap):
-    """L(r) = W + A + P x H + Hm + B + S for a cluster read on L, derived
-    from the latency bound section with this test's region table. Every
-    cluster, AXI port and the engine is in a time-critical host mask, so
-    every entry is an urgent contender at the lookup and the write-queue
-    port."""
-    urgent_transactions = 4 * TC_LIMIT + 4 + 1
-    urgent_entries = CLUSTER_READ_ENTRIES + 4 + 1
-    urgent_rounds = urgent_transactions + CLUSTER_READ_ENTRIES
-    n, n_t, n_r = urgent_entries - 1, urgent_transactions - 1, urgent_rounds - 1
-    buffer_wait = n_t + turns(n_t)
-    lookup_wait = 2 * (n + turns(n)) + 1
-    round_wait = n_r + turns(n_r)
-    slc_wait = SLC_CONTENDERS + turns(SLC_CONTENDERS)
-    address_wait = 2 * (n_t + turns(n_t) + 1)
-    queue_wait = n + turns(n) + VICTIM_PATH
-    victim_wait = slc_wait + 1
-
-    def channel(own_urgent):
-        return 4 * (own_urgent + turns(own_urgent - 1))
-
-    def settle(write_data):
-        time = lookup_wait + LOOKUP + max(round_wait + SNOOP_ROUND, address_wait + DRAM_READ, slc_wait + SLC_READ)
-        return time + (buffer_wait + 1 if write_data else 0)
-
-    def last_paths(time):
-        return max(max(time, lookup_wait + LOOKUP + victim_wait) + slc_wait + WRITE,
-                   time + queue_wait + WRITE,
-                   time + lookup_wait + DROP)
-
-    cluster_channel = channel(TC_LIMIT)
-    predecessor = settle(True)
-    hold = max(predecessor + RESPONSE + cluster_channel + COMPACK, last_paths(predecessor))
-    engine_time = settle(False)
-    engine_hold = max(engine_time + RESPONSE + channel(1), last_paths(engine_time))
-    back_invalidation = round_wait + SNOOP_ROUND + lookup_wait + LOOKUP + max(slc_wait, queue_wait) + WRITE
-    service = settle(False) + RESPONSE + cluster_channel
+    """Whole-transaction bound of a cluster read on L, worked out here from
+    the terms of the latency bound section for this test's region table.
+    Every cluster (two time-critical entries each), AXI port and the engine
+    is time critical, so up to 12 older time-critical transactions, 4 of
+    them on the chain (three clusters and the engine) and a
+    back-invalidation ahead. Nothing ahead drops snoop data, so the
+    back-invalidation is the one entry that can make a second read of L."""
+    lookup = LOOKUP_GRANT + LOOKUP
+    settled = lookup + SNOOP_ROUND
+    cluster_channel = 4 * (TC_LIMIT + 1)
+    engine_channel = 4 * 2
+    hold = max(settled + BUFFER_READ + RESPONSE + cluster_channel + COMPACK,
+               settled + BUFFER_READ + VICTIM_PATH + WRITE)
+    engine_hold = max(settled + RESPONSE + engine_channel, settled + VICTIM_PATH + WRITE)
+    back_invalidation = SNOOP_ROUND + lookup + VICTIM_PATH + WRITE + lookup
+    service = settled + RESPONSE + cluster_channel
+    reads = 2
+    dram = DRAM_GRANT + DRAM_READ - SNOOP_ROUND
+    chain = len(PREDECESSORS) + 1
+    older = 4 * TC_LIMIT + 4 + 1 - 1
+    # Grant cycles per resource: buffer, lookup, round, SLC, DRAM address, write queue
+    off_chain = (2, 5, 3, 6, 2, 3)
+    on_chain = (0, 2, 2, 5, 0, 2)
+    own_back = (0, 1, 1, 1, 0, 1)
+    grants = [(older - chain) * x + chain * y + z for x, y, z in zip(off_chain, on_chain, own_back)]
+    # The SLC data port's turns also fall among the victim reads
+    fractions = [g // URGENT_RUN for g in grants]
+    fractions[3] = 0
+    fractions[4] = (grants[4] // DRAM_GRANT) // URGENT_RUN * DRAM_GRANT
+    turns = (chain + 1) * ENTRY_TURNS + BACK_INVAL_TURNS + sum(fractions)
+    after = (ADMISSION + len(PREDECESSORS) * hold + engine_hold + back_invalidation + service + reads * dram
+             + (chain + 2) * VICTIM_CLAIM + sum(grants) + turns)
+    victims = 0
+    for _ in range(16):
+        slc_turns = (grants[3] + victims) // URGENT_RUN
+        victims = ENTRIES - 1 + (after + victims + slc_turns) // SLOT_CYCLES
+    victims += (grants[3] + victims) // URGENT_RUN
     wait = SLOT_CYCLES * slot_gap - 1
-    others = len(PREDECESSORS)
-    terms = {"W": wait, "A": ADMISSION, "P": others, "H": hold, "Hm": engine_hold, "B": back_invalidation,
-             "S": service}
-    return wait + ADMISSION + others * hold + engine_hold + back_invalidation + service, terms
+    terms = {"W": wait, "A": ADMISSION, "P": len(PREDECESSORS), "H": hold, "Hm": engine_hold,
+             "B": back_invalidation, "S": service, "D": reads * dram, "interference": sum(grants) + turns + victims}
+    return wait + after + victims, terms
 
 
 @cocotb.test()

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 
-from lib.bounds import line_terms
+from lib.bounds import term_figures
 from lib.latency import LatencyChecker
 from lib.registers import CLUSTERS, IO_PORTS, MAX_LATENCY, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
@@ -50,7 +50,7 @@ async def test_latency_write_queue(dut):
     await env.regs.write(MAX_LATENCY + 0x10 * READER, 0)
     checker.start()
 
-    hold = line_terms(WRITER, regions()[0], env.model.regions, 0).hold
+    hold = term_figures(WRITER, regions()[0], env.model.regions).hold
     gaps = []
     for trial in range(TRIALS):
         line = shared_line(2600 + trial)

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from lib.bounds import line_terms
+from lib.bounds import term_figures
 from lib.latency import PIN_DELAY, LatencyChecker
 from lib.mem_queue import (
     FILTER_SETS, SLC_SETS, DramWrites, check_bounds, flood_line, no_fill_line, one_way_line, queue_regions,
@@ -52,7 +52,7 @@ class QueueReads:
         if admitted is None:
             env.fail(f"{what}: admission of the read of {line:#x} not seen")
         _, region = env.model.region_for(line)
-        terms = line_terms(cluster, region, env.model.regions, 0, write_data=False)
+        terms = term_figures(cluster, region, env.model.regions, write_data=False)
         hold = self.hold(terms) if self.hold else 0
         if txn.end_cycle - PIN_DELAY - admitted > hold + terms.service:
             env.fail(f"{what}: read of {line:#x} took {txn.end_cycle - PIN_DELAY - admitted} cycles from "

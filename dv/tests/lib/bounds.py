@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass
 
-from model.encodings import MAINT_REQUESTER, NUM_SLOTS, SLOT_CYCLES, reset_slot_owner
+from model.encodings import MAINT_REQUESTER, NUM_CLUSTERS, NUM_SLOTS, SLOT_CYCLES, reset_slot_owner
 
 NUM_ENTRIES = 16
 POOL_MAINT_REQUESTER = 8
@@ -12,7 +12,7 @@ POOL_MAINT_REQUESTER = 8
 class Terms:
     """Components without any wait, in cycles (latency bound section,
     Terms), and the constants of the waits."""
-    admission: int = 3
+    admission: int = 2
     lookup: int = 3
     snoop_round: int = 32
     dram_read: int = 46
@@ -293,48 +293,221 @@ def back_invalidation(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
 
 
 @dataclass(frozen=True)
-class LineBound:
-    """The terms of one requester on a line of one region."""
-    wait: int
-    admission: int
+class TermFigures:
+    """The per-entry term figures of one requester on a line of one region,
+    each with every wait counted on its own, as the term checks assert them."""
     others: int
     hold: int
     maintenance_hold: int
     back_invalidation: int
     service: int
-    write_queue_wait: int
-
-    @property
-    def total(self):
-        return (self.wait + self.admission + self.others * self.hold + self.maintenance_hold
-                + self.back_invalidation + self.service + self.write_queue_wait)
 
 
-def line_terms(requester, region, regions, wait, build=HN, terms=TERMS, write_data=True, write_queue=False,
-               tc_entries=None):
-    """Terms of L(r) for a transaction on a line of region. Predecessors
-    count with the longest hold of their class over every requester's
-    response channel. No other maintenance operation can be ahead of one of
-    the engine's own, and its service is its own line operation."""
+def term_figures(requester, region, regions, build=HN, terms=TERMS, write_data=True, tc_entries=None):
+    """Per-entry figures of the term checks for a transaction on a line of
+    region. Predecessors count with the longest hold of their class over every
+    requester's response channel."""
     urgent = bool(region.time_critical)
     waits = class_waits(urgent, regions, build, terms, tc_entries)
     hosts = hosts_of(region)
-
-    def hold(who):
-        return hold_paths(waits, channel_wait(urgent, who, regions, build, terms, tc_entries), terms)
-    own = hold(requester)
+    own = hold_paths(waits, channel_wait(urgent, requester, regions, build, terms, tc_entries), terms)
     predecessor = hold_paths(waits, longest_channel(urgent, regions, build, terms, tc_entries), terms)
-    others = bin(hosts & build.peers & ~(1 << requester)).count("1")
-    maintenance = 0
-    if (hosts >> build.maintenance) & 1 and requester != build.maintenance:
-        maintenance = hold(build.maintenance).maintenance_hold
+    maintenance = hold_paths(waits, channel_wait(urgent, build.maintenance, regions, build, terms, tc_entries),
+                             terms).maintenance_hold
     back = back_invalidation(urgent, regions, build, terms, tc_entries) if region.shareable else 0
     if requester == build.maintenance:
         service = own.maintenance_hold
     else:
         service = own.service_data if write_data else own.service
-    return LineBound(wait, terms.admission, others, predecessor.hold, maintenance, back, service,
-                     terms.write_queue_wait if write_queue else 0)
+    return TermFigures(bin(hosts & build.peers & ~(1 << requester)).count("1"), predecessor.hold, maintenance,
+                       back, service)
+
+
+# Whole-transaction bound (latency bound section, Whole-transaction bound).
+# Every path of a chain entry is taken with no grant ahead of it and with its
+# line passed, and every wait at a shared resource is counted once over the
+# whole latency in the interference term.
+LOOKUP_GRANT = 1
+DRAM_GRANT = 2
+SNOOP_WRITE = 5
+VICTIM_ACCEPT = 1
+PASS = 2
+# Turn cycles on the critical path of one chain entry (buffer read, lookup,
+# DRAM address, victim read and SLC write, and the victim read it may wait
+# for before release) and of a back-invalidation with the lookup it sends back
+ENTRY_TURNS = 1 + 1 + DRAM_GRANT + 2 + 1
+BACK_INVAL_TURNS = 3 + 1
+VICTIM_CLAIM = 2
+
+
+@dataclass(frozen=True)
+class ChainTerms:
+    service: int
+    service_write: int
+    hold: int
+    maintenance_hold: int
+    back_invalidation: int
+    retry: int
+    dram: int
+
+
+def chain_terms(channel, terms=TERMS):
+    """Paths of one chain entry with no grant ahead, the line passed, and
+    channel the wait of its response channel."""
+    lookup = LOOKUP_GRANT + terms.lookup
+    settled = lookup + max(terms.snoop_round, terms.slc_read)
+    settled_write = settled + terms.buffer_read
+    service_write = settled_write + terms.response + channel
+    victim = lookup + VICTIM_ACCEPT
+    hold = max(service_write + terms.compack, max(settled_write, victim) + SNOOP_WRITE,
+               settled_write + terms.victim_path + SNOOP_WRITE, settled_write + lookup + 1, settled_write + PASS)
+    maintenance = max(settled + terms.response + channel, max(settled, victim) + SNOOP_WRITE,
+                      settled + terms.victim_path + SNOOP_WRITE, settled + lookup + 1, settled + PASS)
+    back = terms.snoop_round + lookup + max(1, terms.victim_path) + SNOOP_WRITE
+    return ChainTerms(settled + terms.response + channel, service_write, hold, maintenance, back, lookup,
+                      max(DRAM_GRANT + terms.dram_read - terms.snoop_round, 0))
+
+
+@dataclass(frozen=True)
+class Cost:
+    """Grant cycles at each shared resource."""
+    buffer: int = 0
+    lookup: int = 0
+    round: int = 0
+    slc: int = 0
+    read: int = 0
+    write: int = 0
+
+    def __add__(self, other):
+        return Cost(*(a + b for a, b in zip(self.fields(), other.fields())))
+
+    def __mul__(self, count):
+        return Cost(*(a * count for a in self.fields()))
+
+    def fields(self):
+        return (self.buffer, self.lookup, self.round, self.slc, self.read, self.write)
+
+    @property
+    def total(self):
+        return sum(self.fields())
+
+    def turns(self, terms=TERMS):
+        """Best-effort turns that fall among these time-critical grants, but
+        for the SLC data port, whose victim reads count too."""
+        run = terms.urgent_run
+        return (self.buffer // run + self.lookup // run + self.round // run
+                + (self.read // DRAM_GRANT) // run * DRAM_GRANT + self.write // run)
+
+
+def off_chain_cost(build=HN):
+    """Every use of an older transaction that is not on our chain, with the
+    pass of its line to the entry behind it on the port buffer bus."""
+    uses = transaction_uses(build)
+    return Cost(uses.buffer + 1, uses.lookup, uses.round, uses.slc, DRAM_GRANT * uses.address, uses.queue)
+
+
+def on_chain_cost(build=HN):
+    """Uses of a chain predecessor outside its hold: its SLC write after the
+    hand-over, and the back-invalidations it starts or gives its key to."""
+    if not build.cluster_entries:
+        return Cost(slc=1)
+    return Cost(lookup=2, round=2, slc=1 + 2 + 2, write=2)
+
+
+def own_back_inval_cost(build=HN):
+    return Cost(lookup=1, round=1, slc=1, write=1) if build.cluster_entries else Cost()
+
+
+@dataclass(frozen=True)
+class Seen:
+    """What a transaction finds ahead of it on its chain."""
+    peers: int = 0
+    engine: int = 0
+    dropping: int = 0
+    back_inval: bool = False
+    older: int = 0
+
+
+def transaction_bound(requester, urgent, seen, regions, build=HN, terms=TERMS, write_data=True, tc_entries=None,
+                      back_inval_passes=False):
+    """Bound from the first cycle of the admitting slot to the last response
+    beat, for the chain seen, as the whole-transaction check asserts it.
+    back_inval_passes gives the figure for a back-invalidation that passes
+    the line it holds, which the design does not do yet."""
+    longest = longest_channel(urgent, regions, build, terms, tc_entries)
+    own = chain_terms(channel_wait(urgent, requester, regions, build, terms, tc_entries), terms)
+    peer = chain_terms(longest, terms)
+    engine = chain_terms(channel_wait(urgent, build.maintenance, regions, build, terms, tc_entries), terms)
+    chain = seen.peers + seen.engine
+    off_chain = max(seen.older - chain, 0)
+    separators = seen.dropping + (0 if back_inval_passes else int(seen.back_inval))
+    reads = min(1 + separators, seen.peers - seen.dropping + 1)
+    base = (terms.admission + seen.peers * peer.hold + seen.engine * engine.maintenance_hold + reads * own.dram
+            + (chain + 1 + int(seen.back_inval)) * VICTIM_CLAIM)
+    if seen.back_inval:
+        base += own.back_invalidation + own.retry
+    if requester == build.maintenance:
+        base += own.maintenance_hold
+    else:
+        base += own.service_write if write_data else own.service
+    interference = off_chain_cost(build) * off_chain + on_chain_cost(build) * chain + own_back_inval_cost(build)
+    turns = (chain + 1) * ENTRY_TURNS + (BACK_INVAL_TURNS if seen.back_inval else 0)
+    if urgent:
+        base += interference.total + turns + interference.turns(terms)
+        victims = 0
+        for _ in range(16):
+            victims = NUM_ENTRIES - 1 + (base + victims + (interference.slc + victims) // terms.urgent_run) \
+                // SLOT_CYCLES
+        return base + victims + (interference.slc + victims) // terms.urgent_run
+    return base + (terms.urgent_run + 1) * interference.total + terms.urgent_run * turns
+
+
+@dataclass(frozen=True)
+class LineBound:
+    """The terms of one requester on a line of one region, in the worst case
+    of the whole-transaction bound."""
+    wait: int
+    seen: Seen
+    reads: int
+    after_admission: int
+    write_queue_wait: int
+
+    @property
+    def total(self):
+        return self.wait + self.after_admission + self.write_queue_wait
+
+
+def worst_seen(requester, region, regions, build=HN, tc_entries=None):
+    """The longest chain a transaction of requester can find on a line of
+    region, with the older transactions of its class."""
+    urgent = bool(region.time_critical)
+    hosts = hosts_of(region)
+    peers = bin(hosts & build.peers & ~(1 << requester)).count("1")
+    engine = int(bool((hosts >> build.maintenance) & 1) and requester != build.maintenance)
+    back = bool(region.shareable) and bool(build.cluster_entries)
+    clusters = bin(hosts & ((1 << NUM_CLUSTERS) - 1) & ~(1 << requester)).count("1") if build.cluster_entries else 0
+    if urgent:
+        older = max(time_critical_transactions(regions, build, tc_entries) - 1, peers + engine)
+    else:
+        older = NUM_ENTRIES - 1
+    return [Seen(peers, engine, dropping, back, older) for dropping in range(clusters + 1)]
+
+
+def line_terms(requester, region, regions, wait, build=HN, terms=TERMS, write_data=True, write_queue=False,
+               tc_entries=None, back_inval_passes=False):
+    """Terms of L(r) for a transaction on a line of region: the slot wait and
+    the worst whole-transaction bound over the chains it can find."""
+    urgent = bool(region.time_critical)
+    best = None
+    for seen in worst_seen(requester, region, regions, build, tc_entries):
+        figure = transaction_bound(requester, urgent, seen, regions, build, terms, write_data, tc_entries,
+                                   back_inval_passes)
+        if best is None or figure > best[0]:
+            best = (figure, seen)
+    figure, seen = best
+    separators = seen.dropping + (0 if back_inval_passes else int(seen.back_inval))
+    reads = min(1 + separators, seen.peers - seen.dropping + 1)
+    return LineBound(wait, seen, reads, figure, terms.write_queue_wait if write_queue else 0)
 
 
 @dataclass(frozen=True)
