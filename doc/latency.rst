@@ -11,26 +11,40 @@ the bound is
 
 .. code-block:: text
 
-   L(r) = W(r) + A + P(r) * H + Hm + B + S
+   L(r) = W(r) + A + P(r) * H + Hm + B + K + S + n * D + V + I(r)
 
-The bound follows from three properties of the design. A slot owner that is
-eligible at slot start is always admitted. After admission every resource
-that entries share grants each waiting request within a fixed number of
-turns, so every wait is a count of cycles that goes into one of the terms.
-The same-line chain ahead of a transaction holds at most one transaction
-from each other requester, at most one maintenance line operation and at
-most one back-invalidation.
+The chain terms (``H``, ``Hm``, ``B``, ``K``, ``S`` and ``D``) are taken
+with no grant ahead of any request and with the line passed along the
+chain, and every wait at a shared resource is counted once over the whole
+latency, in the interference term ``I(r)``. Our lookups do not run ahead
+of the hand-over, so each hold and ``S`` carries its own lookup, and ``K``
+is the lookup that a back-invalidation sends back.
 
-Each term is checked on its own in every simulation. Every tracker entry
-counts the cycles of the terms it lives through and asserts the figures of
-its own class (``slh_tracker_entry_terms``), and admission to release is
-asserted in the tracker chains. The figures follow the snoop and CompAck
-contracts programmed in ``SNOOP_TIMEOUT`` and ``COMPACK_TIMEOUT`` and the
-contender counts of the region table. A term is not checked for a
-transaction that saw its contract broken by a late snoop, a DRAM error or a
-DRAM read slower than the controller's read rule (interface specification,
-DRAM master). The memory port marks such a read in the first cycle past the
-rule in which its last beat is still missing. A
+The bound follows from four properties of the design. A slot owner that is
+eligible at slot start is always admitted. The same-line chain ahead of a
+transaction holds at most one transaction from each other requester, at
+most one maintenance line operation and at most one back-invalidation.
+Every shared resource serves time-critical work first and the oldest
+admission first within a class, so a transaction admitted after ours never
+gets ahead of it, or of any entry ahead of it on its chain. Each request of
+an older transaction is therefore granted ahead of our critical path at
+most once, whichever wait it falls into.
+
+Two kinds of check run in every simulation. Every tracker entry counts the
+cycles of the terms it lives through and asserts the per-entry figures of
+its own class (``slh_tracker_entry_terms``), with every wait counted on its
+own (`Grants ahead`_). Those figures are true statements but add up to far
+more than the bound. Every entry also checks its whole latency against the
+bound for the chain it found ahead of it (`Whole-transaction bound`_).
+Admission to release is asserted in the tracker chains. The figures follow
+the snoop and CompAck contracts programmed in ``SNOOP_TIMEOUT`` and
+``COMPACK_TIMEOUT`` and the contender counts of the region table. A check is
+not made for a transaction that saw its contract broken by a late snoop, a
+DRAM error or a DRAM read slower than the controller's read rule (interface
+specification, DRAM master). The memory port marks such a read in the first
+cycle past the rule in which its last beat is still missing. The whole
+latency is also not checked while any live entry has seen a broken
+contract, because a predecessor's broken contract can stretch its hold. A
 transaction whose CompAck never came is checked like any other, because its
 timer ends the hold where an in-time CompAck would. The tests also compare
 whole latencies with the bounds, and the results are in the last section.
@@ -54,46 +68,49 @@ Terms
        table.
    * - ``A``
      - Admission (the slot's first cycle) to release. The scheduler
-       registers its choice and the tracker's line compare takes one more
-       cycle. The region lookup now runs before eligibility, so this is two
-       cycles, and the figures keep the 3 of the earlier design as an
-       upper bound.
-     - 3
+       registers its choice, and an entry that finds its line free is
+       released in the cycle after the admission reaches the tracker
+       (assertion ``TermA``).
+     - 2
    * - ``S``
      - Service, from release to the cycle the last response beat leaves
-       the home. The snoop round, the DRAM read and the SLC read run side by
-       side, so only the longest counts.
-     - ``t + 2 + Wch`` (see `Hold paths`_). 95 for an urgent cluster read,
-       101 with write data.
+       the home, with the line passed.
+     - 46 for an urgent cluster read, 47 with write data
    * - ``H``
-     - Time one cluster or IO predecessor holds the line, from its release
-       to the release of the next transaction on the line. It ends once the
-       last response beat has left, CompAck is in, every SLC write,
-       write-queue write and SLC way drop owed for the line is done, and a
-       waiting successor has taken the line.
-     - Longest of the five hold paths. 148 for an urgent cluster entry.
+     - Time one cluster or IO predecessor holds the line, from its start
+       to the end of its claim (see `Hold paths`_).
+     - 52 for an urgent cluster entry at ``TC_ENTRIES`` 1, 56 at 2
    * - ``P(r)``
      - Number of other clusters and AXI ports that can reach the line,
        counted from the host mask of its region.
      - 3 for a cluster in a region of the four clusters
    * - ``Hm``
      - One maintenance line operation ahead, when the engine is in the host
-       mask. Lookup and snoop round or SLC read, then the dirty line is
-       written into the SLC or the write queue. A clean to physical storage
-       writes its dirty line into the SLC and into the write queue with two
-       grants of its own, so the copy needs no second read of the SLC line.
-     - Longest of ``S`` and the last four hold paths. 142 for an urgent
-       entry, or 0 if the engine cannot reach the region.
+       mask.
+     - 47, or 0 if the engine cannot reach the region
    * - ``B``
      - One back-invalidation ahead, from its release to the release of the
-       transaction behind it. A snoop round to the present clusters, an SLC
-       lookup of the victim line, then the dirty data goes into the SLC or
-       the write queue. It has the class and age of the oldest transaction
-       waiting behind it, so its waits are those of our own class. Without
-       dirty data it ends with the round, so the figure is then only an
-       upper bound.
-     - ``Wrnd + 32 + Wlkp + 3 + max(Wslc + 1, Wq) + 5``. 131 in an urgent
-       region, or 0 in a private region.
+       transaction behind it: a snoop round to the present clusters, an SLC
+       lookup of the victim line, and the dirty data into the SLC or the
+       write queue.
+     - 47, or 0 in a private region
+   * - ``K``
+     - The lookup of the entry that the back-invalidation sends back, which
+       is lost.
+     - 4
+   * - ``D``, ``n``
+     - One read of the line from DRAM beyond the snoop round it overlaps,
+       and the number of such reads a chain can need (`Line reads`_).
+     - ``D`` = 16. ``n`` = 3 for a cluster in the first case below, 2 if a
+       back-invalidation passes its line.
+   * - ``V``
+     - Waits before release for the victim read of another entry on the
+       line, one for each entry of the chain and for the back-invalidation.
+     - 2 each, 12 for the first case below
+   * - ``I(r)``
+     - Interference: the grants that can come ahead of the critical path
+       over the whole latency (`Whole-transaction bound`_).
+     - 186 for a cluster in the first case below, 296 at ``TC_ENTRIES`` 2
 
 The components without any wait are the following.
 
@@ -159,7 +176,7 @@ before.
 
 A started entry settles (every source of its outcome has answered) after
 ``t`` cycles, answers, and then finishes the work it owes the line. The
-waits ``W...`` are those of the entry's class from the next section.
+waits ``W...`` are those of the entry's class from the next sections.
 
 .. code-block:: text
 
@@ -181,19 +198,30 @@ that has settled offers its line to the entry right behind, which takes it
 on the port buffer bus in the offering entry's class and age. The offering
 entry hands over in the cycle after that grant, so the pass ends at most
 ``Wbuf`` + 2 cycles after settling. An entry that took a line reads neither
-the SLC nor DRAM, so its own ``t`` is no longer than the formula. The
-formula still counts a DRAM read in every hold, because a successor is
-only known to take the line when it is waiting at the time of the offer.
+the SLC nor DRAM. The SLC write of a back-invalidation can wait one grant
+more than ``Wslc``, for the SLC read of its own entry, which the entry
+offers first.
 
-The SLC write of a back-invalidation can wait one grant more than ``Wslc``,
-for the SLC read of its own entry, which the entry offers first.
+The chain terms of the bound take these paths with no grant ahead and with
+the line passed, so without the ``War + 46`` and ``Wslc + 4`` sources. What
+is left of each wait is a fixed cycle: ``Wlkp`` = 1 (the grant cycle of the
+lookup), ``Wq`` = 6 (a victim of the same line still in the victim path),
+``Wv`` = 1 (the accept cycle) and ``Wch``, the response channel of the
+entry's own requester. The other waits are 0. A DRAM read then costs
+``D`` = 2 + 46 - 32 = 16 cycles beyond the round, the 2 being one grant of
+a younger address already offered, which AXI does not allow to be taken
+back. Every grant ahead is in ``I(r)``.
 
-For example, an urgent cluster write-back in the example of the next
-section has ``t`` = 24 + 3 + max(14 + 32, 12 + 46, 52 + 4) + 5 + 1 = 91
-and ``S`` = 91 + 2 + 8 = 101. Its hold paths are 106, 148, 116, 119 and 98,
-so ``H`` = 148 and the victim read followed by the SLC write sets it. The
-pass of the line (98) is never the longest path, because ``Wslc`` is larger
-than ``Wbuf`` in every region table.
+For example, an urgent cluster write-back at ``TC_ENTRIES`` 1 has ``t`` =
+1 + 3 + 32 + 1 = 37 and ``S`` = 37 + 2 + 8 = 47. Its hold paths are 52, 42,
+48, 42 and 39, so ``H`` = 52 and the response with CompAck sets it. An
+engine operation has ``t`` = 36 and the paths 46, 41, 47, 41 and 38, so
+``Hm`` = 47, set by the write into the write queue. ``B`` = 32 + 1 + 3 + 6
++ 5 = 47.
+
+With every wait counted in its own figure, as the term checks assert them,
+the same paths come to ``S`` = 101 and ``H`` = 148 for an urgent cluster
+write-back (the example of `Grants ahead`_).
 
 Arbitration after admission
 ---------------------------
@@ -429,16 +457,16 @@ urgent entry. It costs where a transaction can make several, because an
 older one can come back within our wait. Each use of an older transaction is
 granted ahead of ours once in our whole life, but the term checks bound
 every wait on its own, so the figures above count every use in every wait.
-Best-effort waits grow the most, because up to 15 older best-effort
-transactions are counted with all their uses.
+The bound itself counts each use once (`Whole-transaction bound`_).
 
 Waits after admission
 ---------------------
 
 Every wait that a transaction can meet after admission is either one of
-the terms or part of one. The table lists each wait and where it is
-counted. A wait marked open is not yet inside the figures in the worst
-case, so the bound is not yet proven for the traffic that causes it.
+the terms or part of one. The table lists each wait and the per-entry term
+whose figure holds it, with the figure of the urgent example. In the bound
+the fixed cycles of a wait stay in that chain term and every grant that
+comes ahead of it is counted in ``I(r)``.
 
 .. list-table::
    :header-rows: 1
@@ -447,6 +475,19 @@ case, so the bound is not yet proven for the traffic that causes it.
    * - Wait
      - Counted in
      - Derivation and status
+   * - Victim read of another entry on the line, before release
+     - ``V``, and ``I(r)`` for the victim reads ahead of it
+     - An entry whose fill evicts a dirty line from the SLC claims that
+       line until its victim read is granted, and an entry on the line that
+       has not passed its lookup waits for the claim. The read is offered in
+       the cycle after the lookup answer, so with no grant ahead the claim
+       ends after one cycle and the waiter is released in the next, 2
+       cycles for each entry of the chain.
+   * - Lookup sent back behind a back-invalidation
+     - ``K``
+     - The entry on the line that is still inside the lookup pipeline when
+       the back-invalidation is placed loses its lookup, 4 cycles. It then
+       waits for the back-invalidation like any entry behind it.
    * - Hand-over on a chain
      - ``H``, ``B``
      - The next entry is released in the first cycle after the hand-over
@@ -581,6 +622,194 @@ Until then the bounds of the other requesters hold only while every cluster
 keeps its snoop contract. The DRAM term holds only while DRAM keeps its
 40-cycle limit.
 
+Whole-transaction bound
+-----------------------
+
+At any cycle our transaction is held up by one thing on its critical path:
+an entry ahead of it on its chain doing its own work, a back-invalidation
+ahead, or our own work. The chain terms count that work with no grant
+ahead. What they leave out are the cycles in which a request on the
+critical path waits while a shared resource is granted to someone else.
+Every resource grants in every cycle that it has a request (the lookup,
+the round issue, the port buffer bus, the SLC data port and the write-queue
+port take one a cycle, the DRAM read address one every 2 cycles), so each
+such cycle belongs to one grant ahead of the critical path, and each grant
+is counted once. The grants that can come ahead of a request of an urgent
+transaction or of an entry ahead of it on its chain are the following.
+
+* Grants of older time-critical transactions. An entry ahead on our chain
+  is older than us, and a back-invalidation ahead has the key of its oldest
+  waiter, so a younger transaction is never granted ahead of any of them.
+* Best-effort turns, after 8 time-critical grants in a row.
+* Victim reads, which go first whatever their age.
+
+Older transactions
+~~~~~~~~~~~~~~~~~~
+
+An older transaction is live at our admission. Off our chain it counts with
+every use it can make (`Grants ahead`_), with its line passed on the port
+buffer bus to the entry behind it, in grant cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Resource
+     - Older transaction off the chain
+     - Chain predecessor
+     - Our own back-invalidation
+   * - Port buffer bus
+     - 2
+     - 0
+     - 0
+   * - Lookup
+     - 5
+     - 2
+     - 1
+   * - Snoop round issue
+     - 3
+     - 2
+     - 1
+   * - SLC data port
+     - 6
+     - 5
+     - 1
+   * - DRAM read address
+     - 2 (one grant)
+     - 0
+     - 0
+   * - Write-queue port
+     - 3
+     - 2
+     - 1
+   * - Sum
+     - 21
+     - 11
+     - 4
+
+A chain predecessor does its own work inside its hold, which is already
+a term, and hands the line over before our entry starts. It can still
+come ahead of us with its SLC write after the hand-over, and with the
+back-invalidation it starts and the one it gives its key to as the oldest
+waiter, with the two SLC accesses of the entry that started that one. Our
+own back-invalidation runs beside us with our key, so its uses count too.
+In the pool build there is no back-invalidation, and an older transaction
+off the chain brings 11 (2, 3, 1, 2, 2 and 1) and a chain predecessor 1.
+
+An urgent transaction counts the older time-critical transactions, at most
+``uT - 1``, of which those on its chain count as predecessors. With
+``TC_ENTRIES`` at 1 in the first case below the four older ones (three
+clusters and the engine) can all be on our chain, so they bring 4 x 11 + 4
+= 48 cycles. At 2, four more are off the chain and bring 4 x 21 = 84 more.
+A best-effort transaction counts every older best-effort transaction, at
+most one in each other entry.
+
+Best-effort turns
+~~~~~~~~~~~~~~~~~
+
+A turn that is due when a critical-path request arrives is granted first,
+because the run of 8 time-critical grants can have come from requests that
+did not hold us up. So every request on the critical path can meet one
+turn, and every 8 grants ahead of it one more. A chain entry has at most
+these requests on its critical path: its port buffer read, its lookup, its
+DRAM read address (2 cycles a grant), its victim read and SLC write after
+settling (or the pass of its line), and the victim read of another entry
+that it can wait for before release. That is 7 turn cycles for each entry
+of the chain and for us, and 4 for a back-invalidation ahead (round,
+lookup, write, and the lookup it sends back). The 8-in-a-row turns add
+``floor(N / 8)`` at each resource, where ``N`` counts the grants of the
+older transactions there. For the first case that is 5 x 7 + 4 + 3 = 42
+cycles.
+
+Victim reads
+~~~~~~~~~~~~
+
+Every SLC victim read is urgent and goes first at the SLC data port
+(design review DR-20). A transaction makes at most one victim read, for
+its own fill. The transactions that can make one while ours is in flight
+are the other 15 live at our admission and those admitted after it, one
+per 8-cycle slot. So at most ``15 + floor(L / 8)`` victim reads come ahead
+of our critical path, where ``L`` is our latency from the slot start, and
+the bound takes the smallest ``L`` that satisfies the sum. Victim reads are
+time-critical grants, so they also run up the 8 grants before a turn at
+the SLC data port, and that port's turns are counted over its older grants
+and the victim reads together. For the first case that is 83 victim reads
+and 13 turns among them, the largest part of ``I(r)``.
+
+Best-effort transactions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A best-effort request is passed by at most 8 time-critical grants, victim
+reads included, before every best-effort grant ahead of it and before its
+own. So a best-effort transaction takes ``I(r) = 9 x G + 8 x T``, where
+``G`` is the sum of the grant cycles of its older best-effort transactions
+(table above) and ``T`` the turn cycles of its chain. Time-critical work
+admitted after it is inside the factor.
+
+Line reads
+~~~~~~~~~~
+
+An entry that has settled offers the newest line it holds to the entry
+right behind it, which takes it before its own release and then reads
+neither the SLC nor DRAM. A passed line also goes on through entries that
+leave it alone (Evict, a superseded write-back, a clean with nothing dirty),
+and an entry that writes a whole line or answers with data passes that. So
+the first entry of a chain that needs the line's data reads it, and every
+later entry takes it. That read can be from DRAM, so the first ``D`` is
+counted once per chain, in the hold of the reader or in our own service.
+
+Two kinds of entry pass nothing, and the entry behind them that needs the
+data reads it again.
+
+* A MakeUnique or MakeInvalid whose round returned data drops it, so its
+  entry holds no current line.
+* A back-invalidation holds no line of the chain. Its dirty data goes into
+  the SLC or the write queue, and the entry behind it reads the line from
+  the SLC, the queue or DRAM.
+
+A read needs a reader behind the entry that passes nothing, and the readers
+are the peers that drop nothing and ourselves. So a chain needs at most
+``n = min(1 + d + b, P - d + 1)`` reads, where ``d`` is the number of
+droppers ahead and ``b`` is 1 with a back-invalidation ahead. An engine
+line operation never drops data, and a partial write that had no whole
+line leaves the newest line in the SLC, which the entry behind reads in
+4 cycles, inside the round. An entry that joins after the entry ahead has
+handed over gets no offer and reads the line itself. Then the entry ahead
+has only its SLC write left (its claim), which is shorter than ``H - D``,
+so the read is inside the hold that the bound counts for the entry ahead.
+
+For a cluster behind the three other clusters and the engine, one
+MakeInvalid ahead and the back-invalidation give ``n`` = min(3, 3) = 3,
+for example in the chain ReadShared, MakeInvalid, ReadShared, engine
+clean, back-invalidation, our ReadShared. With a back-invalidation that
+passes the line it holds, ``b`` drops out of the first count and ``n`` =
+2. The design on this branch has the back-invalidation pass nothing, so
+its figures are those with ``n`` = 3.
+
+The check
+~~~~~~~~~
+
+Every tracker entry asserts, at its last response beat, that the time from
+the first cycle of its admitting slot is within the bound for the chain it
+saw (assertion ``TermWhole`` in ``slh_tracker_entry_terms``). At admission
+the tracker counts the live entries on the line by kind (peers, engine,
+MakeUnique and MakeInvalid), a back-invalidation on the line, and the other
+live transactions of the entry's class. A back-invalidation that sends the
+entry back later is added when it happens. The figure is computed with the
+contracts in force and ``TC_ENTRIES`` as the term checks take it, and a
+clean to physical storage adds ``Wp``. ``W`` is not part of it, because the
+check starts at the slot. The same function gives the figures of this
+document, and ``dv/tests/lib/bounds.py`` gives the same numbers for the
+tests.
+
+For the first case below (a cluster read at ``TC_ENTRIES`` 1, with the
+chain of the example) the bound comes to
+
+.. code-block:: text
+
+   W 63 + A 2 + 3 x H 52 + Hm 47 + B 47 + K 4 + S 46 + 3 x D 16 + V 12
+   + I (48 uses + 42 turns + 83 victim reads + 13 turns among them) = 611
+
 Why each term appears once
 --------------------------
 
@@ -599,7 +828,12 @@ transaction, so at most one back-invalidation can be placed ahead of us.
 Such a victim always exists. A line with a waiting transaction holds at
 least two tracker entries, so eight such lines in one set would need 17
 entries and there are 16. The back-invalidation that our own transaction
-starts runs beside it and does not delay our response.
+starts runs beside it and adds only its grants (`Older transactions`_).
+
+An older transaction is live at our admission, so it is counted once in
+``I(r)``, or as a predecessor if it is on our chain. A younger one never
+gets ahead of us or of an entry ahead of us, except through the best-effort
+turns and victim reads of ``I(r)`` and the back-invalidation ``B``.
 
 Clean to physical storage releases its line once the line is in the memory
 write queue. Only its own requester waits for the DRAM write response, so
@@ -626,49 +860,41 @@ time-critical transaction.
 
 ``TC_ENTRIES`` resets to 1 for every cluster. Raising a field to 2 only adds
 urgent contenders, and the bound must then be computed for 2. The table
-gives the first case of the next section for both values.
+gives the first case of the next section for both values, for a read and
+with write data. The per-entry term figures of the term checks are given
+for comparison.
 
 .. list-table::
    :header-rows: 1
 
    * - ``TC_ENTRIES``
      - ``uT``
-     - ``Wlkp``
-     - ``Wslc``
-     - ``Wrnd``
-     - ``War``
-     - ``Wch``
      - ``H``
-     - ``Hm``
-     - ``B``
-     - Cluster bound
+     - ``S``
+     - ``I(r)``
+     - Cluster bound, read and with write data
+     - With a back-invalidation that passes its line
+     - Per-entry ``H`` and ``B`` of the term checks
    * - 1 for every cluster (reset)
      - 5
-     - 24
      - 52
-     - 14
-     - 12
-     - 8
-     - 148
-     - 142
-     - 131
-     - 884
+     - 46, 47
+     - 186
+     - 611, 612
+     - 592, 593
+     - 148, 131
    * - 2 for every cluster
      - 9
-     - 47
-     - 84
-     - 28
-     - 22
-     - 12
-     - 238
-     - 227
-     - 200
-     - 1370
+     - 56
+     - 50, 51
+     - 296
+     - 737, 738
+     - 717, 718
+     - 238, 200
 
-The region is looked up before eligibility, so the admission term ``A`` is
-two cycles (the scheduler's register and the tracker's line compare), and
-at the pins eligibility comes one cycle later than it would with the lookup
-after admission.
+At 2 the cluster's data channel waits for one more line (``Wch`` = 12, so
+``H`` and ``S`` grow by 4), and four older time-critical transactions can
+be off the chain, which adds their uses, their turns and more victim reads.
 
 Bounds under the reset table
 ----------------------------
@@ -683,86 +909,101 @@ region of each AXI port and the engine. With ``TC_ENTRIES`` at reset that
 gives the counts of the example in `Contenders`_ (``uT`` = 5). A cluster in
 the first region and the engine are urgent there,
 and the AXI ports are best-effort everywhere. The figures are those of the
-hold paths with the reset contracts (snoop 24, CompAck 2). ``S`` is the one
+chain terms with the reset contracts (snoop 24, CompAck 2). ``S`` is the one
 with write data, because ``BOUND[r]`` must hold for every transaction of
-the requester. A cluster read alone (``S`` = 95) comes to 6 cycles less.
+the requester. ``n`` is the largest number of line reads over the chains
+the requester can find, which for every shareable case here is one
+MakeUnique or MakeInvalid ahead with the back-invalidation.
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 8 6 12 8 8 8 14
+   :widths: 30 6 4 10 6 6 6 8 10 14
 
    * - Case
      - W
      - A
      - P x H
      - Hm
-     - B
+     - B + K
      - S
+     - n x D
+     - V + I
      - Bound
    * - Cluster, time-critical region
      - 63
-     - 3
-     - 3 x 148
-     - 142
-     - 131
-     - 101
-     - 884
+     - 2
+     - 3 x 52
+     - 47
+     - 51
+     - 47
+     - 3 x 16
+     - 12 + 186
+     - 612
    * - AXI port 0 to 2, best-effort shareable region
      - 63
-     - 3
-     - 4 x 2476
-     - 2332
-     - 1956
-     - 1667
-     - 15925
+     - 2
+     - 4 x 100
+     - 86
+     - 51
+     - 51
+     - 3 x 16
+     - 14 + 2789
+     - 3504
    * - AXI port 3, same region
      - 127
-     - 3
-     - 4 x 2476
-     - 2332
-     - 1956
-     - 1667
-     - 15989
+     - 2
+     - 4 x 100
+     - 86
+     - 51
+     - 51
+     - 3 x 16
+     - 14 + 2789
+     - 3568
    * - AXI port 0 to 2, private region
      - 63
-     - 3
+     - 2
      - 0
-     - 2332
+     - 86
      - 0
-     - 1667
-     - 4065
+     - 51
+     - 1 x 16
+     - 4 + 2893
+     - 3115
    * - Maintenance engine, time-critical region
      - 255
-     - 3
-     - 4 x 148
+     - 2
+     - 4 x 52
      - 0
-     - 131
-     - 142
-     - 1123
+     - 51
+     - 47
+     - 3 x 16
+     - 12 + 187
+     - 810
 
 A predecessor's ``H`` is taken with the longest ``Wch`` of its class over
 the other requesters in the host mask. The best-effort predecessors of an
 AXI port are the clusters, so their ``H`` is taken with a cluster's data
-channel (``E`` = 5, ``uC`` = 1), while the port's own ``S`` uses ``E`` = 4
-and ``uC`` = 0. The back-invalidation ahead of an AXI port's transaction has
-the port's class, because the port's transaction is its oldest waiter or
-waits behind an older one of the same region. A best-effort hold is
-set by the victim read followed by the SLC write (2476, against 2341 for the
-drop of an unused way), so the longer best-effort channel wait does not
-change it.
+channel (56 cycles), while the port's own ``S`` uses its own (12). The
+back-invalidation ahead of an AXI port's transaction has the port's class,
+because the port's transaction is its oldest waiter or waits behind an
+older one of the same region. A best-effort transaction counts all 15
+other entries as older, so its ``I(r)`` is 9 x (15 - c) x 21 + 9 x c x 11 +
+9 x 4 + 8 x T for a chain of ``c`` entries with ``T`` turn cycles. In the
+private region there is no chain to take the place of older transactions,
+so ``I(r)`` is larger there than in the shareable one.
 
-In the pool build without a time-critical region there is no
-back-invalidation, so ``k`` is 1 everywhere but the lookup (3) and the SLC
-data port (2). Then ``g = m``: 15 at the port buffer read, the round issue,
-the write-queue port and the DRAM read address and 45 at the lookup, and
-278 at the SLC data port, whose victim reads are urgent. With ``Wch`` = 28
-and ``P`` = 7 that gives ``S`` = 377 with write data, ``H`` = 630 and
-``Hm`` = 614, and a bound of 5467 cycles for AXI ports 0 to 6 and 5531 for
-port 7, whose fourth slot goes to maintenance. A time-critical region changes the counts as above.
+In the pool build there is no back-invalidation and no snoop engine, but
+the chain terms still count a snoop round, as the per-entry terms always
+have. With a best-effort region of the eight ports and the engine (``P`` =
+7, ``Wch`` = 28) that gives ``H`` = 72, ``Hm`` = 66, ``S`` = 67 with write
+data and ``I(r)`` = 1269, and a bound of 2005 cycles for AXI ports 0 to 6,
+2069 for port 7, whose fourth slot goes to maintenance, and 2202 for the
+engine.
 
 The table leaves out ``Wp``. A clean to physical storage, from a cluster or
 from the engine, adds ``Wp`` (`Waits after admission`_) to the bound of its
-own requester. Nobody else waits for the copy or token it queues, because a
+own requester: 761 cycles for a cluster (its clean has no write data) and
+960 for the engine. Nobody else waits for the copy or token it queues, because a
 read of a queued line is answered from the queue. For the engine the
 service term is its own line operation (``Hm``) and no other maintenance
 operation can be ahead of it.
@@ -783,43 +1024,42 @@ Missed target
 -------------
 
 The requirement for a cluster in the first case is at most 384 cycles, and
-that stays the target. The sound bound is 884 cycles, so the target is
-missed by 500 cycles.
+that stays the target. The sound bound is 611 cycles for a read and 612
+with write data, so the target is missed by 227 and 228 cycles. At
+``TC_ENTRIES`` 2 the bound is 737 and 738.
 
-The whole gap is in the waits. With every wait at zero the formulas above
-give ``H`` = 57, ``Hm`` = 54, ``B`` = 41 and ``S`` = 52, and the first case
-comes to 63 + 3 + 3 x 57 + 54 + 41 + 52 = 384 cycles, with no margin,
-because each of the three predecessors still counts its own lookup and a
-DRAM read. The rest comes from counting, in every wait on its own, every use
-of every older transaction of the class.
+The chain alone, with no grant ahead of any request, is 425 cycles for a
+read:
 
-The age order and line passing help less than they could, because the
-terms still count per resource and per wait.
+.. code-block:: text
 
-* The time-critical-then-oldest order means that a transaction admitted
-  after ours never gets ahead of it, and that each use of an older
-  transaction is granted ahead of ours at most once over our whole latency.
-  The figures do not use the second half. ``Wlkp``, ``Wslc`` and the other
-  waits each count all ``k`` uses of all ``uT - 1`` older transactions, and
-  the holds of the chain count them again for every predecessor.
-* Line passing lets every entry after the first on a chain take the line
-  from the entry ahead instead of reading the SLC or DRAM. The per-entry
-  terms cannot rely on a successor being there at the offer, so ``t`` still
-  counts a DRAM read in every hold, and the pass only adds its own path
-  (``t + Wbuf + 2``), which is never the longest.
+   W 63 + A 2 + 3 x H 52 + Hm 47 + B 47 + K 4 + S 46 + 3 x D 16 + V 12 = 425
 
-Three changes to the analysis and the design would bring the bound down.
-None of them is built.
+That is 41 over the target before any interference. Three reads of the line
+(two more than a chain with nothing that drops the line) cost 32, the
+victim claims 12 and the lost lookup 4. Each hold also keeps its own lookup
+and its grant cycle (4), because lookups do not run ahead, and the data
+channel wait of its requester (8).
 
-* Count each older transaction once over the whole latency, in one
-  interference term beside the chain, instead of once in every wait. The
-  term checks would then assert that sum rather than each wait.
-* Bound a chain with one DRAM read, for its first entry, and the pass path
-  for every later one, now that a successor takes the passed line. That
-  needs the successor to be known at the offer, which the per-entry terms
-  do not yet see.
-* Run lookups ahead, so that an entry has its lookup answer by the time it
-  is released and ``Wlkp`` + 3 leaves every hold on the chain.
+The other 186 cycles are interference:
+
+* 96 for victim reads. Every victim read goes first at the SLC data port,
+  and over a latency of 548 cycles from the slot start up to 15 + 68 = 83
+  of them can come while our critical path waits there. They also count
+  toward the 8 time-critical grants before a best-effort turn, which adds
+  13 turns at that port.
+* 42 for best-effort turns, 39 cycles of turns that can be due at the
+  requests of the critical path and 3 more among the grants of older
+  transactions at the other ports.
+* 48 for the uses of the four older time-critical transactions on the
+  chain outside their holds (4 x 11) and of our own back-invalidation (4).
+
+A back-invalidation that passes the line it holds takes one read out (592
+and 593). Lookups run ahead would take the lookup out of every hold behind
+the back-invalidation. The victim-read and turn terms count every victim
+read in flight and a due turn at every request, which the design allows,
+so cutting them needs a change to the SLC data port order or the turn
+rule, not to the analysis.
 
 Directed worst case
 -------------------
@@ -839,14 +1079,19 @@ measured read becomes eligible behind a
 time-critical read of its own cluster, so the test sets ``TC_ENTRIES`` to 2
 for every cluster and its bound is the one for 2.
 
-The case reaches every term, but none of them near its figure. The test
-measured 231 cycles against a bound of 1359 (`Measured results`_). The
-chain ahead is admitted during our own slot wait, so ``W`` and the chain
-overlap. Admissions come once per 8-cycle slot and no more than two
-releases line up in one cycle, so no wait after release comes near its
-figure. In that run the last response beats of the chain came 42 cycles
-apart, against ``H`` = 238. Most of the gap comes from counting every
-contender at every resource at once.
+The case reaches every chain term. Its bound at ``TC_ENTRIES`` 2 is 737
+cycles (the chain of the first case with one dropper assumed, so three line
+reads), and the test measured 231 (`Measured results`_). The chain ahead is
+admitted during our own slot wait, so ``W`` and the chain overlap. In that
+run the last response beats of the chain came 42 cycles apart, against
+``H`` = 56 with no grant ahead, and no interference came near its figure.
+
+``test_latency_worst_case_chain`` builds the same chain with every cluster,
+AXI port and the engine time critical, so 12 older time-critical
+transactions, and derives its bound on its own from the terms for the chain
+it builds (no dropper, so two line reads): 830 cycles. It measured 231, the
+chain's last response beats again 42 cycles apart, and L was read from DRAM
+once.
 
 Across a table swap
 -------------------
@@ -864,7 +1109,7 @@ that becomes eligible one cycle after slot 24 started (cycle 193 of the last
 old frame) finds no more cluster 0 slots in that frame, and its first new
 slot is slot 7 of the next frame, at cycle 256 + 56 = 312. It waits 119
 cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) - 1 = 119 instead of
-63, and the bound for the first case above becomes 940.
+63, and the bound for the first case above becomes 656.
 
 A requester that owns no slot in the new table has no bound under it. Its
 transactions are admitted only in reclaimed slots.
@@ -879,19 +1124,22 @@ measured latency are in the interface specification (Register map,
 Measured latency).
 
 Software computes ``BOUND[r]`` from the formula for every requester that
-owns slots.
+owns slots, over each region that ``r`` can reach, and takes the largest.
 
 1. Take ``W(r)`` from the active table.
-2. Count ``uT`` and ``uC`` from the host masks of the
-   time-critical regions and from ``TC_ENTRIES``, and take the waits of the
-   urgent class for a time-critical region and of the best-effort class for
-   the others. Before a field of ``TC_ENTRIES`` is raised, every bound is
-   raised to its value for the new field first.
-3. Over the regions that ``r`` can reach, take the largest count of other
-   clusters and AXI ports in a host mask as ``P(r)``.
-4. Add ``Hm`` if the engine is in one of those host masks, and ``B`` if one
-   of those regions is shareable.
-5. Take ``S`` with write data if ``r`` sends any.
+2. Count ``uT`` and ``uC`` from the host masks of the time-critical regions
+   and from ``TC_ENTRIES``. In a time-critical region the older
+   transactions are the other ``uT - 1``, and in a best-effort region the
+   other 15 entries. Before a field of ``TC_ENTRIES`` is raised, every bound
+   is raised to its value for the new field first.
+3. Take the other clusters and AXI ports in the host mask as ``P(r)``, and
+   add ``Hm`` if the engine is in it and ``B`` and ``K`` if the region is
+   shareable.
+4. Take ``n = min(1 + d + b, P - d + 1)``, the largest over ``d`` from 0
+   to the number of other clusters in the mask, with ``b`` 1 in a
+   shareable region.
+5. Take ``S`` with write data if ``r`` sends any, and add ``V`` and
+   ``I(r)`` as in `Whole-transaction bound`_.
 6. Add ``Wp`` (150 cycles) if ``r`` itself issues clean to physical storage
    to those regions.
 
@@ -999,14 +1247,14 @@ the cycle the port can take it:
      - B in cycle ``t_w + 3 + (K + 1) * U(r) + T(N) + 2 + K``. The last ``K``
        cycles are the B responses of other bursts that can go first.
 
-For example, AXI port 0 in a private region has ``L`` = 4065 and ``R`` =
-2476, so ``U`` = 6541 with 16-byte beats. A 256-beat INCR read of 16-byte
+For example, AXI port 0 in a private region has ``L`` = 3115 and ``R`` =
+2476, so ``U`` = 5591 with 16-byte beats. A 256-beat INCR read of 16-byte
 beats is 64 pieces. Alone on the port (``K`` = 0) its last line reaches the
-port at most 63 x 6541 + 4065 = 416,148 cycles after its first piece became
+port at most 63 x 5591 + 3115 = 355,348 cycles after its first piece became
 eligible, and with one other burst outstanding (``K`` = 1) at most 2 x 63 x
-6541 + 4065 = 828,231 cycles. A one-line read of another ID that arrives
-behind it sees ``K`` = 1 and ``T(1)`` = 4065, so its last R beat is on the
-pins at most 4 + 2 x 6541 + 4065 + 2 + 15 + 4 = 17,172 cycles after its AR
+5591 + 3115 = 707,581 cycles. A one-line read of another ID that arrives
+behind it sees ``K`` = 1 and ``T(1)`` = 3115, so its last R beat is on the
+pins at most 4 + 2 x 5591 + 3115 + 2 + 15 + 4 = 14,322 cycles after its AR
 handshake, instead of waiting for the 64 pieces.
 
 Measuring at the pins
@@ -1072,58 +1320,62 @@ the requesters of the row (a read can have a bound a few cycles lower).
    * - ``test_latency_worst_case``
      - cluster 0, the directed worst case, at ``TC_ENTRIES`` 2
      - 231
-     - 1359
+     - 737
+   * - ``test_latency_worst_case_chain``
+     - cluster 0, the passing chain, every requester time critical
+     - 231
+     - 830
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
      - 243
-     - 1166
+     - 697
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
      - 94, 159, 265
-     - 884, 23353 to 23417, 1123
+     - 612, 3740 to 3804, 810
    * - ``test_latency_io`` and its two seeds
      - clusters, AXI ports, engine
      - 112, 127, 183
-     - 2468, 2468 to 2532, 2739
+     - 1140, 1140 to 1204, 1338
    * - ``test_mixed_random`` and its two seeds
      - clusters, AXI ports, engine
      - 111, 170, 239
-     - 2468, 23389 to 23453, 2739
+     - 1140, 3776 to 3840, 1338
    * - ``test_latency_urgent_io`` and its two seeds
      - clusters, AXI ports, engine
      - 98, 158, 239
-     - 2318, 2318 to 2382, 2589
+     - 990, 990 to 1054, 1188
    * - ``test_latency_best_effort`` and its two seeds
      - clusters, best-effort AXI ports, engine
      - 135, 162, 265
-     - 884, 11117 to 11181, 1123
+     - 612, 3366 to 3430, 810
    * - ``test_latency_stress`` and its three seeds
      - clusters, AXI ports
      - 135, 171
-     - 884, 9161 to 9225
+     - 612, 3265 to 3329
    * - ``test_latency_writeback_storm`` and its two seeds
      - clusters, AXI ports
      - 105, 126
-     - 665, 9161 to 9225
+     - 530, 3265 to 3329
    * - ``test_mem_random`` and its two seeds
      - clusters, AXI ports
      - 119, 167
-     - 2468, 9197 to 9261
+     - 1140, 3301 to 3365
    * - ``test_dr11_table_swap``
      - clusters across the swap
      - 100
-     - 940 for cluster 0, 884 for the others
+     - 668 for cluster 0, 612 for the others
    * - ``test_pool_random`` and its three seeds
      - pool AXI ports 0 to 6, port 7
      - 106, 165
-     - 10384, 10448
+     - 2537, 2601
    * - ``test_maint_latency``
      - maintenance engine, one-line commands other than clean to physical
        storage, from the start write to the done interrupt
      - 275
-     - 1123
+     - 810
 
-Every maximum measured since the changes is at most about a quarter of its
-bound (the engine's 275 cycles against 1123 in ``test_maint_latency``).
-The term checks passed in every run above, so no single term went over its
-figure either.
+The largest maximum against its bound is the directed AXI worst case, 243
+cycles against 697, about a third. The term checks and the
+whole-transaction check passed in every test of ``make test``, so no single
+term and no transaction went over its figure either.
