@@ -271,6 +271,11 @@ module slh_tracker_entry
   assign rsp_here = lookup_rsp_valid_i && lookup_busy_q;
   assign rsp_access = rsp_here && (lookup_kind_q == LookupAccess) && !lookup_rsp_i.retry;
   assign rsp_retry = rsp_here && lookup_rsp_i.retry;
+
+  // Sent back behind a back-invalidation, the entry starts its terms again
+  logic restart;
+
+  assign restart = rsp_retry && (lookup_kind_q == LookupAccess);
   assign rsp_rewrite = rsp_here && (lookup_kind_q == LookupFilterRewrite) && !lookup_rsp_i.retry;
   assign rsp_dirty = rsp_here && (lookup_kind_q == LookupSlcDirty);
   assign done_bi = snp_done_valid_i && (snp_done_i.entry == ThisEntry) && snp_done_i.back_inval &&

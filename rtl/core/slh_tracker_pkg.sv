@@ -466,6 +466,8 @@ package slh_tracker_pkg;
 
   // Best-effort turns that fall among n time-critical grants at each resource
   // but the SLC data port, whose victim reads count too
+  // The SLC field is left out here, so its bits are unused
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned cost_turns(cost_t cost);
     return ((32'(cost.buffer) >> BestEffortTurnShift) +
             (32'(cost.lookup) >> BestEffortTurnShift) +
@@ -473,6 +475,7 @@ package slh_tracker_pkg;
             ((32'(cost.read) / DramGrantCycles) >> BestEffortTurnShift) * DramGrantCycles +
             (32'(cost.write) >> BestEffortTurnShift));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic cost_t cost_scaled(cost_t cost, int unsigned count);
     cost_t scaled;
