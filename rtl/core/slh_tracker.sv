@@ -1204,6 +1204,26 @@ module slh_tracker
     end
   end
 
+  // At the SLC data port victim reads go first, so only a best-effort turn
+  // passes one, and among the rest the order is the port's own
+  logic slc_passed;
+  logic slc_victim_passed;
+
+  always_comb begin
+    slc_passed = 1'b0;
+    for (int y = 0; y < NumEntries; y++) begin
+      for (int a = 0; a < SlcAges; a++) begin
+        slc_passed |= slc_arb_valid && slc_arb_req[y] &&
+            (slc_urgent[y] == slc_urgent[slc_arb_index]) && slc_age[y][a] &&
+            ((slc_older[a] & slc_age[slc_arb_index]) != '0);
+      end
+    end
+    slc_victim_passed = slc_arb_valid && ((slc_arb_req & slc_victim) != '0) &&
+        !slc_victim[slc_arb_index] && slc_urgent[slc_arb_index];
+  end
+
+  `SLH_ASSERT(SlcOldestOfClass, !slc_passed)
+  `SLH_ASSERT(SlcVictimReadFirst, !slc_victim_passed)
   `SLH_ASSERT(LookupOldestOfClass, !lookup_passed)
   `SLH_ASSERT(WriteOldestOfClass, !mem_passed)
   `SLH_ASSERT(BufferOldestOfClass, !buf_passed)
