@@ -21,10 +21,10 @@ export ADDITIONAL_TYP_LIBS = $(foreach name,$(SRAM_NAMES),$(SG13G2)/sg13g2_sram/
 export SLH_TIME_RESETS = 1
 
 # Floorplan
-# 790,000 cells of about 11.8 mm² fill the core to some 52% before repair.
-# Macros sit in two rows at the top and two at the bottom.
-export DIE_AREA            = 0 0 5600 4800
-export CORE_AREA           = 25 25 5575 4775
+# The 65 macros sit in five rows at the top and four at the bottom. The die
+# is as wide as a row of eight SLC data macros with their halos needs.
+export DIE_AREA            = 0 0 6800 5800
+export CORE_AREA           = 25 25 6775 5775
 export MACRO_PLACEMENT_TCL = $(PNR_HOME)/macros.tcl
 export MACRO_PLACE_HALO    = 20 20
 export TAPCELL_TCL         = $(PNR_HOME)/rows.tcl
