@@ -94,6 +94,11 @@ class DramModel:
         # response comes as late as the write limit allows.
         self.at_limit = False
         self.late_writes = False
+        # ARREADY stays low before this cycle, and a read's limit then counts
+        # from the cycle the hold ends. Every accepted AR is logged as
+        # (cycle, ARID, line).
+        self.hold_reads_until = 0
+        self.ar_log = []
         self.checker = DramChecker(self)
         self.reset_state()
 
@@ -196,20 +201,22 @@ class DramModel:
         if address % LINE_BYTES:
             self.fail(f"read of unaligned address {address:#x}")
         line = line_of(address)
+        self.ar_log.append((cycle, ident, line))
+        since = max(self.ar_since, self.hold_reads_until)
         # Leave four beats of channel time for every read ahead of this one,
         # and for a later read that may hold the channel when this one is due.
         ahead = len(self.reads) + (self.current is not None) + 1
-        latest = self.ar_since + self.read_limit - 4 - 4 * ahead
+        latest = since + self.read_limit - 4 - 4 * ahead
         earliest = cycle + 2
         start = self.rng.randint(earliest, max(earliest, latest))
         if line in self.exact_lines:
-            start = self.ar_since + self.read_limit - 3
+            start = since + self.read_limit - 3
         elif self.at_limit:
             start = None
         elif self.slowest:
             start = max(earliest, latest)
         resp = AxiResp.SLVERR if line in self.read_errors else AxiResp.OKAY
-        self.reads.append(Read(ident, line, self.ar_since, cycle, start, self.line(line), resp,
+        self.reads.append(Read(ident, line, since, cycle, start, self.line(line), resp,
                                stalled=-self.stall_cycles))
 
         self.reads_by_line[line] = self.reads_by_line.get(line, 0) + 1
@@ -293,7 +300,8 @@ class DramModel:
         pins = self.pins
         reads = len(self.reads) + (self.current is not None)
         writes = len(self.addresses) + len(self.responses)
-        self.set_ready("arready", reads < MAX_OUTSTANDING, self.ar_since is not None)
+        self.set_ready("arready", reads < MAX_OUTSTANDING and cycle >= self.hold_reads_until,
+                       self.ar_since is not None)
         self.set_ready("awready", writes < MAX_OUTSTANDING, self.aw_since is not None)
         self.set_ready("wready", True, self.w_since is not None or bool(self.beats) or bool(self.addresses))
 
