@@ -5,7 +5,9 @@
 // an answer that announces them, and at most one data source per round. They
 // may answer late or never. The tracker opens a round only for an identifier
 // whose last round is done. Rounds use the identifiers of the first
-// UsedEntries entries and target the first UsedClusters clusters.
+// UsedEntries entries and target the first UsedClusters clusters. The
+// contract may drop by one cycle at any time, as when software lowers it
+// with rounds open, which is the only way two rounds time out together.
 module slh_snoop_formal
   import slh_pkg::*;
 #(
@@ -13,12 +15,15 @@ module slh_snoop_formal
     parameter int unsigned UsedClusters = 2,
     parameter logic [7:0] Timeout = 8'd2,
     parameter int unsigned PortDelay = 4,
-    // Cycles from a round opening to its done, beyond the contract: two for
-    // the report and the registered done, and one for each lower identifier
-    // whose round can finish in the same cycle and win the report
-    parameter int unsigned DoneSlack = 2 + 2 * UsedEntries - 1
+    // Cycles from a round opening to its done, beyond the contract: the
+    // expiry cycle and the registered done
+    parameter int unsigned DoneSlack = 2,
+    // Cycles from a timeout to its log event: the wait and the log register,
+    // and one turn for each other identifier
+    parameter int unsigned LogSlack = 2 * UsedEntries + 1
 ) (
     input logic clk_i,
+    input logic timeout_short_i,
 
     input logic                                      round_valid_i,
     input logic          [$clog2(2*UsedEntries)-1:0] round_id_i,
@@ -83,12 +88,18 @@ module slh_snoop_formal
   end
 
   // Engine
-  logic      [NumClusters-1:0] data_valid;
-  snp_data_t [NumClusters-1:0] data;
-  logic                        done_valid;
-  snp_done_t                   done;
-  logic      [NumClusters-1:0] snp_valid;
-  home_snp_t [NumClusters-1:0] snp;
+  logic           [NumClusters-1:0] data_valid;
+  snp_data_t      [NumClusters-1:0] data;
+  logic           [ NumEntries-1:0] own_done_valid;
+  snp_done_t      [ NumEntries-1:0] own_done;
+  logic           [ NumEntries-1:0] bi_done_valid;
+  snp_done_t      [ NumEntries-1:0] bi_done;
+  snoop_id_mask_t [NumClusters-1:0] timeout_ids;
+  logic                             log_valid;
+  cluster_mask_t                    log_clusters;
+  snoop_id_t                        log_id;
+  logic           [NumClusters-1:0] snp_valid;
+  home_snp_t      [NumClusters-1:0] snp;
 
   slh_snoop #(
       .PortDelay(PortDelay)
@@ -99,26 +110,43 @@ module slh_snoop_formal
       .round_i           (round),
       .data_valid_o      (data_valid),
       .data_o            (data),
-      .done_valid_o      (done_valid),
-      .done_o            (done),
+      .own_done_valid_o  (own_done_valid),
+      .own_done_o        (own_done),
+      .bi_done_valid_o   (bi_done_valid),
+      .bi_done_o         (bi_done),
       .snp_valid_o       (snp_valid),
       .snp_o             (snp),
       .srsp_valid_i      (srsp_valid),
       .srsp_i            (srsp),
       .sdat_valid_i      (sdat_valid),
       .sdat_i            (sdat),
-      .timeout_i         (Timeout),
-      .timeout_valid_o   (),
-      .timeout_clusters_o(),
-      .timeout_id_o      (),
+      .timeout_i         (timeout_short_i ? Timeout - 8'd1 : Timeout),
+      .timeout_ids_o     (timeout_ids),
+      .timeout_valid_o   (log_valid),
+      .timeout_clusters_o(log_clusters),
+      .timeout_id_o      (log_id),
       .timeout_line_o    (),
       .late_valid_o      (),
       .late_id_o         ()
   );
 
+  // Done wires by identifier, and the clusters each round missed
+  logic          [NumIds-1:0] done_here;
+  snp_done_t     [NumIds-1:0] done_of;
+  cluster_mask_t [NumIds-1:0] missed;
+
+  always_comb begin
+    for (int i = 0; i < NumIds; i++) begin
+      done_here[i] = i[0] ? bi_done_valid[i>>1] : own_done_valid[i>>1];
+      done_of[i]   = i[0] ? bi_done[i>>1] : own_done[i>>1];
+      for (int c = 0; c < NumClusters; c++) begin
+        missed[i][c] = timeout_ids[c][i];
+      end
+    end
+  end
+
   // Identifiers of this cycle
   snoop_id_t                   open_id;
-  snoop_id_t                   done_id;
   snoop_id_t [NumClusters-1:0] data_id;
   logic      [NumClusters-1:0] rsp_snoop;
   logic      [NumClusters-1:0] dat_snoop;
@@ -127,7 +155,6 @@ module slh_snoop_formal
 
   always_comb begin
     open_id = {round.entry, round.back_inval};
-    done_id = {done.entry, done.back_inval};
     for (int c = 0; c < NumClusters; c++) begin
       data_id[c]   = {data[c].entry, data[c].back_inval};
       rsp_snoop[c] = srsp_valid[c] && (srsp[c].kind == ClusterRspSnoop);
@@ -211,7 +238,7 @@ module slh_snoop_formal
           age_q[i] <= age_q[i] + age_t'(1);
         end
         forwarded_q[i] <= forwarded_now[i];
-        if (done_valid && (done_id == snoop_id_t'(i))) begin
+        if (done_here[i]) begin
           open_q[i] <= 1'b0;
         end
         if (opening[i]) begin
@@ -248,7 +275,7 @@ module slh_snoop_formal
             current_q[c][i] <= 1'b0;
             source_q[c][i]  <= 1'b0;
           end
-          if (done_valid && (done_id == snoop_id_t'(i)) && done.timed_out[c]) begin
+          if (done_here[i] && done_of[i].timed_out[c]) begin
             was_late_q[c][i] <= 1'b1;
           end
           if (snp_here[c][i]) begin
@@ -258,6 +285,33 @@ module slh_snoop_formal
             beats_q[c][i] <= '0;
             current_q[c][i] <= 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // Timeouts owed to the log, with their clusters and their wait
+  logic          [NumIds-1:0] log_owed_q;
+  cluster_mask_t [NumIds-1:0] log_clusters_q;
+  age_t          [NumIds-1:0] log_age_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_n) begin
+      log_owed_q <= '0;
+      log_clusters_q <= '0;
+      log_age_q <= '0;
+    end else begin
+      for (int i = 0; i < NumIds; i++) begin
+        if (log_owed_q[i] && (log_age_q[i] != '1)) begin
+          log_age_q[i] <= log_age_q[i] + age_t'(1);
+        end
+        if (log_valid && (log_id == snoop_id_t'(i))) begin
+          log_owed_q[i] <= 1'b0;
+        end
+        if (missed[i] != '0) begin
+          log_owed_q[i] <= 1'b1;
+          log_clusters_q[i] <= missed[i];
+          log_age_q[i] <= '0;
         end
       end
     end
@@ -304,23 +358,45 @@ module slh_snoop_formal
         assert (forwarded_now[i] <= count_t'(BeatsPerLine));
       end
 
-      cover (done_valid && done.data && (done.timed_out == '0));
-      cover (done_valid && (done.timed_out != '0) && (done.answered != '0));
+      for (int i = 0; i < NumIds; i++) begin
+        cover (done_here[i] && done_of[i].data && (done_of[i].timed_out == '0));
+        cover (done_here[i] && (done_of[i].timed_out != '0) && (done_of[i].answered != '0));
 
-      // Exactly one done per opened round
-      if (done_valid) begin
-        assert (32'(done_id) < NumIds);
-        assert (open_q[done_id]);
-        // Nothing lost: a round done with data passed all four beats to the
-        // tracker, and a round without a timeout has data exactly when an
-        // answer announced it
-        if (done.data) begin
-          assert (forwarded_now[done_id] == count_t'(BeatsPerLine));
+        // Exactly one done per opened round
+        if (done_here[i]) begin
+          assert (open_q[i]);
+          // Nothing lost: a round done with data passed all four beats to the
+          // tracker, and a round without a timeout has data exactly when an
+          // answer announced it
+          if (done_of[i].data) begin
+            assert (forwarded_now[i] == count_t'(BeatsPerLine));
+          end
+          if (done_of[i].timed_out == '0) begin
+            assert (done_of[i].data == data_answer_q[i]);
+          end
         end
-        if (done.timed_out == '0) begin
-          assert (done.data == data_answer_q[done_id]);
+
+        // The clusters a round missed are among those it reports timed out
+        assert ((missed[i] & ~(done_here[i] ? done_of[i].timed_out : '0)) == '0);
+
+        // Every timeout reaches the log once, with its clusters, in time
+        if (log_owed_q[i]) begin
+          assert (32'(log_age_q[i]) <= LogSlack);
+        end
+        if (missed[i] != '0) begin
+          assert (!log_owed_q[i]);
         end
       end
+      // Rounds beyond the identifiers in use never report
+      assert ((own_done_valid >> UsedEntries) == '0);
+      assert ((bi_done_valid >> UsedEntries) == '0);
+      if (log_valid) begin
+        assert (32'(log_id) < NumIds);
+        assert (log_owed_q[log_id]);
+        assert (log_clusters == log_clusters_q[log_id]);
+      end
+      cover (log_valid && log_owed_q[0] && log_owed_q[1]);
+      cover (done_here[0] && done_here[1]);
 
       for (int c = 0; c < NumClusters; c++) begin
         // Owner data only for an open round

@@ -14,7 +14,7 @@ prove: abc --keep-going pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DSLH_NO_ASSERT -I rtl/include rtl/pkg/slh_pkg.sv rtl/core/slh_snoop.sv slh_snoop_formal.sv --top slh_snoop_formal
+read_slang -DSLH_NO_ASSERT -I rtl/include rtl/pkg/slh_pkg.sv rtl/common/slh_rr_arb.sv rtl/core/slh_snoop.sv slh_snoop_formal.sv --top slh_snoop_formal
 prep -top slh_snoop_formal
 flatten
 chformal -lower
@@ -28,5 +28,6 @@ opt -full
 [files]
 rtl/include/slh_assert.svh ../../rtl/include/slh_assert.svh
 rtl/pkg/slh_pkg.sv ../../rtl/pkg/slh_pkg.sv
+rtl/common/slh_rr_arb.sv ../../rtl/common/slh_rr_arb.sv
 rtl/core/slh_snoop.sv ../../rtl/core/slh_snoop.sv
 slh_snoop_formal.sv

@@ -4,9 +4,10 @@
 // back-invalidation, named by the 5-bit snoop identifier {entry, back_inval}.
 // A round is multicast to its target clusters, one response per cluster is
 // collected, and owner data is passed to the tracker beat by beat on one channel
-// per cluster. A per-round timer enforces the snoop contract: at expiry the late
-// clusters are quarantined for that identifier until their answer arrives, and
-// the round finishes without them.
+// per cluster. A per-round timer enforces the snoop contract, and at expiry the
+// late clusters are quarantined for that identifier until their answer arrives.
+// Every round reports to its own entry in the cycle after it finishes, so rounds
+// that finish together never wait for each other.
 module slh_snoop
   import slh_pkg::*;
 #(
@@ -22,11 +23,14 @@ module slh_snoop
     input logic       round_valid_i,
     input snp_round_t round_i,
 
-    // Owner data and round completion to the tracker
+    // Owner data to the tracker, and the end of each entry's own and
+    // back-invalidation rounds
     output logic      [NumClusters-1:0] data_valid_o,
     output snp_data_t [NumClusters-1:0] data_o,
-    output logic                        done_valid_o,
-    output snp_done_t                   done_o,
+    output logic      [ NumEntries-1:0] own_done_valid_o,
+    output snp_done_t [ NumEntries-1:0] own_done_o,
+    output logic      [ NumEntries-1:0] bi_done_valid_o,
+    output snp_done_t [ NumEntries-1:0] bi_done_o,
 
     // Cluster side, through the port adapters
     output logic         [NumClusters-1:0] snp_valid_o,
@@ -39,7 +43,10 @@ module slh_snoop
     // Snoop contract in cycles
     input logic [7:0] timeout_i,
 
-    // Events for the logs and monitors
+    // Rounds each cluster missed, for its write-back crossings
+    output snoop_id_mask_t [NumClusters-1:0] timeout_ids_o,
+
+    // Events for the logs and monitors, one timeout per cycle
     output logic                            timeout_valid_o,
     output cluster_mask_t                   timeout_clusters_o,
     output snoop_id_t                       timeout_id_o,
@@ -50,7 +57,7 @@ module slh_snoop
 
   `include "slh_assert.svh"
 
-  localparam int unsigned NumRounds = 2 * NumEntries;
+  localparam int unsigned NumRounds = NumSnoopIds;
   localparam int unsigned BeatCountWidth = BeatIndexWidth + 1;
 
   typedef logic [BeatCountWidth-1:0] beat_count_t;
@@ -123,37 +130,28 @@ module slh_snoop
     end
   end
 
-  // Pick one finishing round per cycle
-  logic report_valid;
-  snoop_id_t report_id;
+  // Clusters that missed the contract in each finishing round, and answers
+  // or beats that arrive in that very cycle
+  cluster_mask_t [NumRounds-1:0] late;
+  snp_done_t [NumRounds-1:0] result;
+  logic [NumClusters-1:0][NumRounds-1:0] finish_rsp;
+  logic [NumClusters-1:0][NumRounds-1:0] finish_dat;
 
   always_comb begin
-    report_valid = 1'b0;
-    report_id = '0;
-    for (int r = NumRounds - 1; r >= 0; r--) begin
-      if (finish[r]) begin
-        report_valid = 1'b1;
-        report_id = snoop_id_t'(r);
+    for (int r = 0; r < NumRounds; r++) begin
+      late[r] = pending_q[r];
+      if (data_expected_q[r] && (beats_q[r] != FullLine)) begin
+        late[r] = late[r] | data_source_q[r];
       end
-    end
-  end
-
-  // Clusters that missed the contract in the reported round
-  cluster_mask_t report_late;
-  logic [NumClusters-1:0] report_rsp;
-  logic [NumClusters-1:0] report_dat;
-
-  always_comb begin
-    for (int c = 0; c < NumClusters; c++) begin
-      report_rsp[c] = report_valid && rsp_snoop[c] && (rsp_id[c] == report_id);
-      report_dat[c] = report_valid && dat_snoop[c] && (dat_id[c] == report_id);
-    end
-  end
-
-  always_comb begin
-    report_late = pending_q[report_id];
-    if (data_expected_q[report_id] && (beats_q[report_id] != FullLine)) begin
-      report_late = report_late | data_source_q[report_id];
+      result[r].answered = answered_q[r] & ~late[r];
+      result[r].kept_copy = kept_q[r] & ~late[r];
+      result[r].timed_out = timed_out_q[r] | late[r];
+      result[r].data = data_expected_q[r] && (beats_q[r] == FullLine);
+      result[r].pass_dirty = pass_dirty_q[r] && (beats_q[r] == FullLine);
+      for (int c = 0; c < NumClusters; c++) begin
+        finish_rsp[c][r] = finish[r] && rsp_snoop[c] && (rsp_id[c] == snoop_id_t'(r));
+        finish_dat[c][r] = finish[r] && dat_snoop[c] && (dat_id[c] == snoop_id_t'(r));
+      end
     end
   end
 
@@ -200,11 +198,11 @@ module slh_snoop
       end
 
       // Report and close
-      if (report_valid) begin
-        reported_q[report_id]  <= 1'b1;
-        timed_out_q[report_id] <= timed_out_q[report_id] | report_late;
-      end
       for (int r = 0; r < NumRounds; r++) begin
+        if (finish[r]) begin
+          reported_q[r]  <= 1'b1;
+          timed_out_q[r] <= timed_out_q[r] | late[r];
+        end
         if (reported_q[r]) begin
           active_q[r]   <= 1'b0;
           reported_q[r] <= 1'b0;
@@ -258,15 +256,16 @@ module slh_snoop
         end
 
         // A cluster that missed the contract is owed nothing it already delivered,
-        // including an answer or a beat that arrives in the reporting cycle itself.
-        if (report_valid && report_late[c]) begin
-          quarantine_q[c][report_id] <= 1'b1;
-          late_rsp_seen_q[c][report_id] <= answered_q[report_id][c] || report_rsp[c];
-          late_data_q[c][report_id] <= (answered_q[report_id][c] && data_expected_q[report_id] &&
-                                        data_source_q[report_id][c]) ||
-              (report_rsp[c] && srsp_i[c].data);
-          late_beats_q[c][report_id] <= (data_source_q[report_id][c] ? beats_q[report_id] : '0) +
-              beat_count_t'(report_dat[c]);
+        // including an answer or a beat that arrives in the finishing cycle itself.
+        for (int r = 0; r < NumRounds; r++) begin
+          if (finish[r] && late[r][c]) begin
+            quarantine_q[c][r] <= 1'b1;
+            late_rsp_seen_q[c][r] <= answered_q[r][c] || finish_rsp[c][r];
+            late_data_q[c][r] <= (answered_q[r][c] && data_expected_q[r] && data_source_q[r][c]) ||
+                (finish_rsp[c][r] && srsp_i[c].data);
+            late_beats_q[c][r] <= (data_source_q[r][c] ? beats_q[r] : '0) +
+                beat_count_t'(finish_dat[c][r]);
+          end
         end
       end
     end
@@ -294,7 +293,7 @@ module slh_snoop
       data_o <= '0;
     end else begin
       for (int c = 0; c < NumClusters; c++) begin
-        data_valid_o[c] <= dat_counted[c] && !report_dat[c];
+        data_valid_o[c] <= dat_counted[c] && !finish[dat_id[c]];
         data_o[c].entry <= dat_id[c][SnoopIdWidth-1:1];
         data_o[c].back_inval <= dat_id[c][0];
         data_o[c].pass_dirty <= pass_dirty_q[dat_id[c]] ||
@@ -305,28 +304,85 @@ module slh_snoop
     end
   end
 
-  // Round completion to the tracker
+  // Round completion to the tracker and to the ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_valid_o <= 1'b0;
-      done_o <= '0;
+      own_done_valid_o <= '0;
+      own_done_o <= '0;
+      bi_done_valid_o <= '0;
+      bi_done_o <= '0;
+      timeout_ids_o <= '0;
+    end else begin
+      for (int e = 0; e < NumEntries; e++) begin
+        own_done_valid_o[e] <= finish[2*e];
+        bi_done_valid_o[e]  <= finish[2*e+1];
+        if (finish[2*e]) begin
+          own_done_o[e] <= result[2*e];
+        end
+        if (finish[2*e+1]) begin
+          bi_done_o[e] <= result[2*e+1];
+        end
+      end
+      for (int c = 0; c < NumClusters; c++) begin
+        for (int r = 0; r < NumRounds; r++) begin
+          timeout_ids_o[c][r] <= finish[r] && late[r][c];
+        end
+      end
+    end
+  end
+
+  // Timeout log
+  //
+  // Timeouts wait here and go to the log one per cycle in turn. A waiting
+  // timeout whose identifier opens a new round goes first, because the open
+  // overwrites the line it logs.
+  logic [NumRounds-1:0] log_pending_q;
+  cluster_mask_t [NumRounds-1:0] log_clusters_q;
+  logic [NumRounds-1:0] log_turn;
+  snoop_id_t log_turn_id;
+  logic log_turn_valid;
+  logic log_reuse;
+  logic log_take;
+  snoop_id_t log_id;
+
+  assign log_reuse = round_valid_i && log_pending_q[new_id];
+  assign log_take  = log_reuse || log_turn_valid;
+  assign log_id    = log_reuse ? new_id : log_turn_id;
+
+  slh_rr_arb #(
+      .NUM_REQ(NumRounds)
+  ) u_log_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (log_pending_q),
+      .advance_i    (!log_reuse),
+      .grant_o      (log_turn),
+      .grant_index_o(log_turn_id),
+      .grant_valid_o(log_turn_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_pending_q <= '0;
+      log_clusters_q <= '0;
       timeout_valid_o <= 1'b0;
       timeout_clusters_o <= '0;
       timeout_id_o <= '0;
       timeout_line_o <= '0;
     end else begin
-      done_valid_o <= report_valid;
-      done_o.entry <= report_id[SnoopIdWidth-1:1];
-      done_o.back_inval <= report_id[0];
-      done_o.answered <= answered_q[report_id] & ~report_late;
-      done_o.kept_copy <= kept_q[report_id] & ~report_late;
-      done_o.timed_out <= timed_out_q[report_id] | report_late;
-      done_o.data <= data_expected_q[report_id] && (beats_q[report_id] == FullLine);
-      done_o.pass_dirty <= pass_dirty_q[report_id] && (beats_q[report_id] == FullLine);
-      timeout_valid_o <= report_valid && (report_late != '0);
-      timeout_clusters_o <= report_late;
-      timeout_id_o <= report_id;
-      timeout_line_o <= line_q[report_id];
+      if (log_take) begin
+        log_pending_q[log_id] <= 1'b0;
+      end
+      for (int r = 0; r < NumRounds; r++) begin
+        if (finish[r] && (late[r] != '0)) begin
+          log_pending_q[r]  <= 1'b1;
+          log_clusters_q[r] <= late[r];
+        end
+      end
+      timeout_valid_o <= log_take;
+      timeout_clusters_o <= log_clusters_q[log_id];
+      timeout_id_o <= log_id;
+      timeout_line_o <= line_q[log_id];
     end
   end
 
@@ -359,16 +415,14 @@ module slh_snoop
   `SLH_ASSERT(NewRoundIdFree, round_valid_i |-> !active_q[new_id] || reported_q[new_id])
   `SLH_ASSERT(NoUnexpectedResponse, rsp_unexpected == '0)
   `SLH_ASSERT(NoUnexpectedData, dat_unexpected == '0)
-  `SLH_ASSERT(OneDataSourcePerRound, report_valid |-> $countones(data_source_q[report_id]) <= 1)
-  `SLH_ASSERT(
-      DataOnlyWhenAnnounced,
-      report_valid && complete[report_id] |-> data_expected_q[report_id] || (beats_q[report_id] == '0))
-  `SLH_ASSERT(AtMostFullLine, report_valid |-> beats_q[report_id] <= FullLine)
+  `SLH_COVER(RoundsFinishTogether, $countones(finish) > 1)
+  `SLH_COVER(QuarantineEntered, timeout_ids_o != '0)
+  `SLH_COVER(TimeoutsWaitForLog, $countones(log_pending_q) > 1)
+  `SLH_COVER(LogBeforeReuse, log_reuse)
 
-  // A counted beat reaches the tracker unless its round reports in that cycle.
-  // A round that finished but waits behind another report still takes beats.
+  // A counted beat reaches the tracker unless its round finishes in that cycle
   for (genvar c = 0; c < NumClusters; c++) begin : gen_cluster_checks
-    `SLH_ASSERT(CountedBeatForwarded, dat_counted[c] && !report_dat[c] |=> data_valid_o[c])
+    `SLH_ASSERT(CountedBeatForwarded, dat_counted[c] && !finish[dat_id[c]] |=> data_valid_o[c])
 
     // Quarantine ends once the late answer and its beats are in
     for (genvar r = 0; r < NumRounds; r++) begin : gen_pair_checks
@@ -379,18 +433,43 @@ module slh_snoop
     end
   end
 
-  // Every round is reported within the contract, one cycle later for each
-  // round ahead of it, and is done once per opening
-  for (genvar r = 0; r < NumRounds; r++) begin : gen_round_checks
-    `SLH_ASSERT(RoundReportedInTime,
-                active_q[r] && !reported_q[r] |-> 10'(timer_q[r]) < 10'(expiry) + 10'(NumRounds))
-    `SLH_ASSERT(OneDonePerRound,
-                done_valid_o && ({done_o.entry, done_o.back_inval} == snoop_id_t'(r)) |=>
-                !(done_valid_o && ({done_o.entry, done_o.back_inval} == snoop_id_t'(r)))
-                until (round_valid_i && (new_id == snoop_id_t'(r))))
+  // Done wires of each round, own rounds on even identifiers
+  logic      [NumRounds-1:0] done_valid;
+  snp_done_t [NumRounds-1:0] done;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      done_valid[2*e] = own_done_valid_o[e];
+      done_valid[2*e+1] = bi_done_valid_o[e];
+      done[2*e] = own_done_o[e];
+      done[2*e+1] = bi_done_o[e];
+    end
   end
 
-  // Quarantined pairs always end once the late answer is in
-  `SLH_COVER(QuarantineEntered, report_valid && (report_late != '0))
+  // Every round finishes by the end of the contract and is reported to its
+  // entry in the next cycle, whatever other rounds finish with it. It is done
+  // once per opening, and its timeout is logged exactly once.
+  for (genvar r = 0; r < NumRounds; r++) begin : gen_round_checks
+    `SLH_ASSERT(OneDataSourcePerRound, finish[r] |-> $countones(data_source_q[r]) <= 1)
+    `SLH_ASSERT(DataOnlyWhenAnnounced,
+                finish[r] && complete[r] |-> data_expected_q[r] || (beats_q[r] == '0))
+    `SLH_ASSERT(AtMostFullLine, finish[r] |-> beats_q[r] <= FullLine)
+    `SLH_ASSERT(RoundFinishedInTime, active_q[r] && !reported_q[r] |-> timer_q[r] <= expiry)
+    `SLH_ASSERT(FinishedRoundReported, finish[r] |=> done_valid[r] && (done[r] == $past(result[r])))
+    `SLH_ASSERT(ReportOnlyWhenFinished, done_valid[r] |-> $past(finish[r]))
+    `SLH_ASSERT(
+        OneDonePerRound,
+        done_valid[r] |=> !done_valid[r] until (round_valid_i && (new_id == snoop_id_t'(r))))
+    `SLH_ASSERT(TimeoutNeverOverwritten, finish[r] && (late[r] != '0) |-> !log_pending_q[r])
+    `SLH_ASSERT(TimeoutWaitsForLog, finish[r] && (late[r] != '0) |=> log_pending_q[r])
+    `SLH_ASSERT(TimeoutKeptUntilLogged,
+                log_pending_q[r] && !(log_take && (log_id == snoop_id_t'(r))) |=> log_pending_q[r])
+  end
+
+  `SLH_ASSERT(LogTurnPending, (log_turn & ~log_pending_q) == '0)
+  `SLH_ASSERT(LogBeforeIdReused,
+              round_valid_i && log_pending_q[new_id] |-> log_take && (log_id == new_id))
+  `SLH_ASSERT(LogTakenReachesLog, log_take |=> timeout_valid_o && (timeout_id_o == $past(log_id)
+                                  ) && (timeout_clusters_o != '0))
 
 endmodule

@@ -53,8 +53,10 @@ module slh_tracker
     output snp_round_t                   round_o,
     input  logic       [NumClusters-1:0] snp_data_valid_i,
     input  snp_data_t  [NumClusters-1:0] snp_data_i,
-    input  logic                         snp_done_valid_i,
-    input  snp_done_t                    snp_done_i,
+    input  logic       [ NumEntries-1:0] own_done_valid_i,
+    input  snp_done_t  [ NumEntries-1:0] own_done_i,
+    input  logic       [ NumEntries-1:0] bi_done_valid_i,
+    input  snp_done_t  [ NumEntries-1:0] bi_done_i,
 
     // Lookup pipeline
     output logic                         lookup_req_valid_o,
@@ -707,8 +709,10 @@ module slh_tracker
         .bi_round_grant_i   (bi_round_grant[e]),
         .snp_data_valid_i   (snp_data_valid_i),
         .snp_data_i         (snp_data_i),
-        .snp_done_valid_i   (snp_done_valid_i),
-        .snp_done_i         (snp_done_i),
+        .own_done_valid_i   (own_done_valid_i[e]),
+        .own_done_i         (own_done_i[e]),
+        .bi_done_valid_i    (bi_done_valid_i[e]),
+        .bi_done_i          (bi_done_i[e]),
         .slc_req_o          (slc_req[e]),
         .slc_o              (slc[e]),
         .slc_grant_i        (slc_grant[e]),
@@ -843,7 +847,7 @@ module slh_tracker
   `SLH_COVER(VictimBufferFull, victim_full_q && (slc_req & slc_victim) != '0)
   `SLH_COVER(TrackerYields, yield_q && mem_wr_req != '0)
   `SLH_ASSERT(MemWriteHeld, mem_wr_valid_o && !mem_wr_ready_i |=> mem_wr_valid_o)
-  `SLH_ASSERT(SnoopDoneForOpenRound, snp_done_valid_i |-> busy[snp_done_i.entry])
+  `SLH_ASSERT(SnoopDoneForOpenRound, ((own_done_valid_i | bi_done_valid_i) & ~busy) == '0)
   `SLH_ASSERT_KNOWN(LookupValidKnown, lookup_req_valid_o)
   `SLH_ASSERT_KNOWN(RoundValidKnown, round_valid_o)
   `SLH_ASSERT_KNOWN(SlcValidKnown, slc_req_valid_o)
@@ -1014,8 +1018,8 @@ module slh_tracker
           if (queue_line_taken[e] && (queue_lines_q[e] != 2'd3)) begin
             queue_lines_q[e] <= queue_lines_q[e] + 2'd1;
           end
-          if (snp_done_valid_i && (snp_done_i.entry == entry_t'(e)) &&
-              (snp_done_i.timed_out != '0)) begin
+          if ((own_done_valid_i[e] && (own_done_i[e].timed_out != '0)) ||
+              (bi_done_valid_i[e] && (bi_done_i[e].timed_out != '0))) begin
             round_late_q[e] <= 1'b1;
           end
         end

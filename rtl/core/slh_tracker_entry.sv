@@ -91,8 +91,10 @@ module slh_tracker_entry
     input  logic                         bi_round_grant_i,
     input  logic       [NumClusters-1:0] snp_data_valid_i,
     input  snp_data_t  [NumClusters-1:0] snp_data_i,
-    input  logic                         snp_done_valid_i,
-    input  snp_done_t                    snp_done_i,
+    input  logic                         own_done_valid_i,
+    input  snp_done_t                    own_done_i,
+    input  logic                         bi_done_valid_i,
+    input  snp_done_t                    bi_done_i,
 
     // SLC data
     output logic          slc_req_o,
@@ -262,8 +264,7 @@ module slh_tracker_entry
   assign rsp_retry = rsp_here && lookup_rsp_i.retry;
   assign rsp_rewrite = rsp_here && (lookup_kind_q == LookupFilterRewrite) && !lookup_rsp_i.retry;
   assign rsp_dirty = rsp_here && (lookup_kind_q == LookupSlcDirty);
-  assign done_bi = snp_done_valid_i && (snp_done_i.entry == ThisEntry) && snp_done_i.back_inval &&
-      bi_round_busy;
+  assign done_bi = bi_done_valid_i && bi_round_busy;
 
   // Line passing. An entry that has settled offers its line, and the entry
   // right behind takes it over the port buffer bus before it is released.
@@ -687,8 +688,8 @@ module slh_tracker_entry
       .round_opcode_i     (result_q.snoop_opcode),
       .round_targets_i    (result_q.snoop_targets),
       .line_i             (line_q),
-      .snp_done_valid_i   (snp_done_valid_i),
-      .snp_done_i         (snp_done_i),
+      .own_done_valid_i   (own_done_valid_i),
+      .own_done_i         (own_done_i),
       .round_busy_o       (round_busy),
       .snoop_line_o       (snoop_line),
       .snoop_dirty_o      (snoop_dirty),
@@ -737,7 +738,7 @@ module slh_tracker_entry
       .round_grant_i (bi_round_grant_i),
       .round_busy_o  (bi_round_busy),
       .done_i        (done_bi),
-      .done_dirty_i  (snp_done_i.data && snp_done_i.pass_dirty),
+      .done_dirty_i  (bi_done_i.data && bi_done_i.pass_dirty),
       .lookup_need_o (bi_lookup_need),
       .lookup_taken_i(bi_lookup_taken),
       .lookup_retry_i(rsp_dirty && lookup_rsp_i.retry),
@@ -798,7 +799,7 @@ module slh_tracker_entry
       .bi_urgent_i      (bi_urgent_i),
       .bi_inherit_i     (bi_inherit_i),
       .bi_done_i        (done_bi),
-      .bi_late_i        (snp_done_i.timed_out != '0),
+      .bi_late_i        (bi_done_i.timed_out != '0),
       .snoop_late_i     (timed_out),
       .dram_error_i     (dram_err),
       .dram_late_i      (mem_rd_late_i),
@@ -866,7 +867,9 @@ module slh_tracker_entry
     result_q.slc_victim_valid,
     result_q.slc_victim_line,
     result_q.slc_victim_dirty,
-    result_q.dram_read
+    result_q.dram_read,
+    bi_done_i.answered,
+    bi_done_i.kept_copy
   };
 
   // Checks

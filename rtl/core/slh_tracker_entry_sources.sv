@@ -33,8 +33,8 @@ module slh_tracker_entry_sources
     input  snp_opcode_e   round_opcode_i,
     input  cluster_mask_t round_targets_i,
     input  line_addr_t    line_i,
-    input  logic          snp_done_valid_i,
-    input  snp_done_t     snp_done_i,
+    input  logic          own_done_valid_i,
+    input  snp_done_t     own_done_i,
     output logic          round_busy_o,
     output logic          snoop_line_o,
     output logic          snoop_dirty_o,
@@ -95,8 +95,7 @@ module slh_tracker_entry_sources
   logic                             want_victim_read;
   logic                             want_slc_read;
 
-  assign done_own = snp_done_valid_i && (snp_done_i.entry == ThisEntry) && !snp_done_i.back_inval &&
-      round_busy_q;
+  assign done_own = own_done_valid_i && round_busy_q;
   assign slc_rsp_here = slc_rsp_valid_i && (slc_rsp_entry_i == ThisEntry) && slc_read_busy_q;
   assign dram_beat_here = mem_rd_data_valid_i && (mem_rd_data_entry_i == ThisEntry) && dram_busy_q;
   assign queue_line_here = mem_queue_valid_i && (mem_queue_entry_i == ThisEntry) && dram_busy_q;
@@ -147,10 +146,10 @@ module slh_tracker_entry_sources
       end
       if (done_own) begin
         round_busy_q  <= 1'b0;
-        snoop_line_q  <= snp_done_i.data;
-        snoop_dirty_q <= snp_done_i.data && snp_done_i.pass_dirty;
-        snoop_late_q  <= snp_done_i.timed_out;
-        snoop_kept_q  <= snp_done_i.kept_copy;
+        snoop_line_q  <= own_done_i.data;
+        snoop_dirty_q <= own_done_i.data && own_done_i.pass_dirty;
+        snoop_late_q  <= own_done_i.timed_out;
+        snoop_kept_q  <= own_done_i.kept_copy;
       end
 
       if (slc_taken_i) begin
@@ -210,7 +209,7 @@ module slh_tracker_entry_sources
 
   logic unused_done;
 
-  assign unused_done = ^snp_done_i.answered;
+  assign unused_done = ^own_done_i.answered;
 
   `SLH_ASSERT(SlcDataExpected,
               slc_rsp_valid_i && (slc_rsp_entry_i == ThisEntry) |-> slc_read_busy_q)

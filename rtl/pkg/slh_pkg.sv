@@ -55,7 +55,10 @@ package slh_pkg;
   // Snoop identifiers: the entry number and one bit for the back-invalidation round
   localparam int unsigned SnoopIdWidth = EntryIdWidth + 1;
 
+  localparam int unsigned NumSnoopIds = 2 * NumEntries;
+
   typedef logic [SnoopIdWidth-1:0] snoop_id_t;
+  typedef logic [NumSnoopIds-1:0] snoop_id_mask_t;
 
   // Transaction tags seen at the ports
   localparam int unsigned TxnIdWidth = 6;
@@ -448,10 +451,8 @@ package slh_pkg;
     beat_t       data;
   } snp_data_t;
 
-  // Snoop engine to tracker: end of a round
+  // Snoop engine to tracker: end of a round, on the wires of its own round
   typedef struct packed {
-    entry_t        entry;
-    logic          back_inval;
     cluster_mask_t answered;
     cluster_mask_t kept_copy;
     cluster_mask_t timed_out;

@@ -52,15 +52,13 @@ module slh_cluster_port
     output txn_id_t    compack_txn_id_o,
 
     // Snoop engine
-    input  logic          snp_valid_i,
-    input  home_snp_t     snp_i,
-    output logic          srsp_valid_o,
-    output cluster_rsp_t  srsp_o,
-    output logic          sdat_valid_o,
-    output cluster_dat_t  sdat_o,
-    input  logic          timeout_valid_i,
-    input  cluster_mask_t timeout_clusters_i,
-    input  snoop_id_t     timeout_id_i
+    input  logic           snp_valid_i,
+    input  home_snp_t      snp_i,
+    output logic           srsp_valid_o,
+    output cluster_rsp_t   srsp_o,
+    output logic           sdat_valid_o,
+    output cluster_dat_t   sdat_o,
+    input  snoop_id_mask_t timeout_ids_i
 );
 
 
@@ -185,8 +183,7 @@ module slh_cluster_port
       .rsp_i           (rsp_q),
       .snp_valid_i     (snp_valid_i),
       .snp_i           (snp_i),
-      .timeout_valid_i (timeout_valid_i && timeout_clusters_i[Cluster]),
-      .timeout_id_i    (timeout_id_i),
+      .timeout_ids_i   (timeout_ids_i),
       .buf_read_i      (buf_read_i),
       .buf_index_i     (buf_index_i),
       .buf_data_o      (buf_data_o),

@@ -32,10 +32,9 @@ module slh_cluster_wb
     input cluster_rsp_t rsp_i,
 
     // Snoops passed to the cluster, and rounds this cluster missed
-    input logic      snp_valid_i,
-    input home_snp_t snp_i,
-    input logic      timeout_valid_i,
-    input snoop_id_t timeout_id_i,
+    input logic           snp_valid_i,
+    input home_snp_t      snp_i,
+    input snoop_id_mask_t timeout_ids_i,
 
     // Tracker reads and write-back responses
     input  logic       buf_read_i,
@@ -54,7 +53,6 @@ module slh_cluster_wb
 
   `include "slh_assert.svh"
 
-  localparam int unsigned NumSnoopIds = 2 ** SnoopIdWidth;
   localparam int unsigned BeatCountWidth = BeatIndexWidth + 1;
   localparam int unsigned DeferDepth = BeatsPerLine;
 
@@ -167,7 +165,7 @@ module slh_cluster_wb
   assign rsp_line = snoop_line_q[rsp_snoop_id];
   assign rsp_invalidating = snoop_opcode_q[rsp_snoop_id] != SnpShared;
   assign rsp_snoop = rsp_valid_i && (rsp_i.kind == ClusterRspSnoop);
-  assign rsp_late = timed_out_q[rsp_snoop_id] || (timeout_valid_i && (timeout_id_i == rsp_snoop_id));
+  assign rsp_late = timed_out_q[rsp_snoop_id] || timeout_ids_i[rsp_snoop_id];
 
   always_comb begin
     for (int b = 0; b < LineBuffers; b++) begin
@@ -358,7 +356,7 @@ module slh_cluster_wb
   // replayed line was dropped, so the write-back must write it after all
   always_comb begin
     for (int b = 0; b < LineBuffers; b++) begin
-      revoke[b] = crossed_q[b] && timeout_valid_i && (timeout_id_i == hold_id_q[b]);
+      revoke[b] = crossed_q[b] && timeout_ids_i[hold_id_q[b]];
     end
   end
 
@@ -454,11 +452,12 @@ module slh_cluster_wb
     if (!rst_ni) begin
       timed_out_q <= '0;
     end else begin
-      if (snp_valid_i) begin
-        timed_out_q[snp_i.id] <= 1'b0;
-      end
-      if (timeout_valid_i) begin
-        timed_out_q[timeout_id_i] <= 1'b1;
+      for (int i = 0; i < NumSnoopIds; i++) begin
+        if (timeout_ids_i[i]) begin
+          timed_out_q[i] <= 1'b1;
+        end else if (snp_valid_i && (snp_i.id == snoop_id_t'(i))) begin
+          timed_out_q[i] <= 1'b0;
+        end
       end
     end
   end
@@ -501,7 +500,7 @@ module slh_cluster_wb
   `SLH_ASSERT(crossing_supersedes, (crossed_q & ~superseded_q) == '0)
   `SLH_ASSERT(timeout_before_read, (revoke & consumed_q) == '0)
   `SLH_ASSERT(no_timeout_while_capturing, (revoke & cross_capture) == '0)
-  `SLH_ASSERT(timeout_not_with_snoop, timeout_valid_i && snp_valid_i |-> snp_i.id != timeout_id_i)
+  `SLH_ASSERT(timeout_not_with_snoop, snp_valid_i |-> !timeout_ids_i[snp_i.id])
   `SLH_ASSERT_KNOWN(alloc_valid_known, alloc_valid_i)
   `SLH_ASSERT_KNOWN(read_known, buf_read_i)
   `SLH_COVER(crossing_invalidating, crossing && rsp_invalidating)

@@ -139,9 +139,7 @@ module slh_hn_top
         .srsp_o              (srsp[c]),
         .sdat_valid_o        (sdat_valid[c]),
         .sdat_o              (sdat[c]),
-        .timeout_valid_i     (cluster_in.snoop_timeout_valid),
-        .timeout_clusters_i  (cluster_in.snoop_log.clusters),
-        .timeout_id_i        (cluster_in.snoop_log.id)
+        .timeout_ids_i       (cluster_in.snoop_timeout_ids[c])
     );
   end
 
@@ -159,8 +157,10 @@ module slh_hn_top
       .round_i           (cluster_out.round),
       .data_valid_o      (cluster_in.snp_data_valid),
       .data_o            (cluster_in.snp_data),
-      .done_valid_o      (cluster_in.snp_done_valid),
-      .done_o            (cluster_in.snp_done),
+      .own_done_valid_o  (cluster_in.own_done_valid),
+      .own_done_o        (cluster_in.own_done),
+      .bi_done_valid_o   (cluster_in.bi_done_valid),
+      .bi_done_o         (cluster_in.bi_done),
       .snp_valid_o       (snp_valid),
       .snp_o             (snp),
       .srsp_valid_i      (srsp_valid),
@@ -168,6 +168,7 @@ module slh_hn_top
       .sdat_valid_i      (sdat_valid),
       .sdat_i            (sdat),
       .timeout_i         (cluster_out.snoop_timeout),
+      .timeout_ids_o     (cluster_in.snoop_timeout_ids),
       .timeout_valid_o   (cluster_in.snoop_timeout_valid),
       .timeout_clusters_o(cluster_in.snoop_log.clusters),
       .timeout_id_o      (cluster_in.snoop_log.id),

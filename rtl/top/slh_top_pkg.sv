@@ -5,20 +5,23 @@ package slh_top_pkg;
 
   // Cluster ports and snoop engine to the core
   typedef struct packed {
-    logic [NumClusters-1:0]       adm_valid;
-    adm_req_t [NumClusters-1:0]   adm_req;
-    line_t [NumClusters-1:0]      buf_data;
-    line_strb_t [NumClusters-1:0] buf_strb;
-    logic [NumClusters-1:0]       buf_superseded;
-    logic [NumClusters-1:0]       compack_valid;
-    txn_id_t [NumClusters-1:0]    compack_txn_id;
-    logic [NumClusters-1:0]       snp_data_valid;
-    snp_data_t [NumClusters-1:0]  snp_data;
-    logic                         snp_done_valid;
-    snp_done_t                    snp_done;
-    logic [NumClusters-1:0]       snoop_sent;
-    logic                         snoop_timeout_valid;
-    snoop_log_t                   snoop_log;
+    logic [NumClusters-1:0]           adm_valid;
+    adm_req_t [NumClusters-1:0]       adm_req;
+    line_t [NumClusters-1:0]          buf_data;
+    line_strb_t [NumClusters-1:0]     buf_strb;
+    logic [NumClusters-1:0]           buf_superseded;
+    logic [NumClusters-1:0]           compack_valid;
+    txn_id_t [NumClusters-1:0]        compack_txn_id;
+    logic [NumClusters-1:0]           snp_data_valid;
+    snp_data_t [NumClusters-1:0]      snp_data;
+    logic [NumEntries-1:0]            own_done_valid;
+    snp_done_t [NumEntries-1:0]       own_done;
+    logic [NumEntries-1:0]            bi_done_valid;
+    snp_done_t [NumEntries-1:0]       bi_done;
+    logic [NumClusters-1:0]           snoop_sent;
+    snoop_id_mask_t [NumClusters-1:0] snoop_timeout_ids;
+    logic                             snoop_timeout_valid;
+    snoop_log_t                       snoop_log;
   } cluster_in_t;
 
   // Core to the cluster ports and snoop engine

@@ -37,8 +37,10 @@ module tb_tracker;
   snp_round_t                         round;
   logic           [  NumClusters-1:0] snp_data_valid;
   snp_data_t      [  NumClusters-1:0] snp_data;
-  logic                               snp_done_valid;
-  snp_done_t                          snp_done;
+  logic           [   NumEntries-1:0] own_done_valid;
+  snp_done_t      [   NumEntries-1:0] own_done;
+  logic           [   NumEntries-1:0] bi_done_valid;
+  snp_done_t      [   NumEntries-1:0] bi_done;
   logic                               lookup_req_valid;
   lookup_req_t                        lookup_req;
   logic                               lookup_req_ready;
@@ -103,8 +105,10 @@ module tb_tracker;
       .round_o            (round),
       .snp_data_valid_i   (snp_data_valid),
       .snp_data_i         (snp_data),
-      .snp_done_valid_i   (snp_done_valid),
-      .snp_done_i         (snp_done),
+      .own_done_valid_i   (own_done_valid),
+      .own_done_i         (own_done),
+      .bi_done_valid_i    (bi_done_valid),
+      .bi_done_i          (bi_done),
       .lookup_req_valid_o (lookup_req_valid),
       .lookup_req_o       (lookup_req),
       .lookup_req_ready_i (lookup_req_ready),
@@ -447,10 +451,12 @@ module tb_tracker;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      snp_done_valid <= 1'b0;
+      own_done_valid <= '0;
+      bi_done_valid <= '0;
       snp_data_valid <= '0;
     end else begin
-      snp_done_valid <= 1'b0;
+      own_done_valid <= '0;
+      bi_done_valid <= '0;
       snp_data_valid <= '0;
       if (round_valid) begin
         round_job_t job;
@@ -511,16 +517,21 @@ module tb_tracker;
           };
         end
         if (cycle == start + BeatsPerLine) begin
-          snp_done_valid <= 1'b1;
-          snp_done <= '{
-              entry: round_jobs[0].round.entry,
-              back_inval: round_jobs[0].round.back_inval,
+          snp_done_t done;
+          done = '{
               answered: round_jobs[0].round.targets & ~round_jobs[0].late,
               kept_copy: round_jobs[0].kept,
               timed_out: round_jobs[0].late,
               data: round_jobs[0].data,
               pass_dirty: round_jobs[0].pass_dirty
           };
+          if (round_jobs[0].round.back_inval) begin
+            bi_done_valid[round_jobs[0].round.entry] <= 1'b1;
+            bi_done[round_jobs[0].round.entry] <= done;
+          end else begin
+            own_done_valid[round_jobs[0].round.entry] <= 1'b1;
+            own_done[round_jobs[0].round.entry] <= done;
+          end
           void'(round_jobs.pop_front());
         end
       end
@@ -644,7 +655,8 @@ module tb_tracker;
     adm = '0;
     compack_txn_id = '0;
     snp_data = '0;
-    snp_done = '0;
+    own_done = '0;
+    bi_done = '0;
     mem_rd_data = '0;
     for (int c = 0; c < NumClusters; c++) cluster_mute[c] = 1'b0;
     dram_state[LineA] = pattern(1);
