@@ -287,23 +287,42 @@ budget leaves no room for the crossing check. The second stays because the
 crossing check (a read of the snoop's line by identifier, a compare with
 the port's write-backs and the replay multiplexer) already takes about 8
 ns at the slow corner in a synthesis of the port alone. Reporting a round
-in the cycle its last beat arrives would add the engine's completion of 32
-rounds, its report pick and its quarantine update, about 10 ns in a
-synthesis of the engine alone, which does not fit in the 15.6 ns cycle.
+in the cycle its last beat arrives would put the engine's round completion
+and quarantine update behind that check in the same cycle.
 CompAck takes no register at all. It goes from the pins to the tracker entries' tag compare, which is
 short, so a line is handed on one cycle after its CompAck arrives.
+
+Each of the 32 rounds has its own done wires to its tracker entry, one set
+for the entry's own round and one for its back-invalidation. A round
+reports in the cycle after it finishes, whatever other rounds finish with
+it, so the report is no shared resource and adds no wait to the bound. For
+example, when the owners answer the reads in entries 1, 13 and 0 in the
+same cycle, all three entries see their done together, and the
+requester's data channel then sends the lines oldest first.
 
 The timer is set at the pins and allows for the cluster port's fixed stages.
 When an answer without data crosses a buffered write-back, the port sends
 the converted answer in the cycle it would have passed the plain one and
 replays the line behind it, so an answer in the last cycle of the contract
 still completes in time. The engine reports every timeout to the cluster
-ports as well. A port only lets a crossing supersede its write-back while
-the round is in time. A crossed write-back that was already admitted keeps
-its place on the chain, but its data is treated as stale, because a
-transaction between it and the snooper may have written a newer line. When
-a cluster really is late its write-back stays live and writes the line
-into the SLC, and the dropped late answer takes no data with it.
+ports as well, in the cycle the entry gets its done, as a mask of the
+identifiers each cluster missed. A port only lets a crossing supersede its
+write-back while the round is in time. A crossed write-back that was
+already admitted keeps its place on the chain, but its data is treated as
+stale, because a transaction between it and the snooper may have written
+a newer line. When a cluster really is late its write-back stays live and
+writes the line into the SLC, and the dropped late answer takes no data
+with it.
+
+The timeout log and the interrupt are off the latency path, so they take
+one timeout per cycle. Rounds open one per cycle and expire a fixed time
+later, so two of them time out in the same cycle only when software lowers
+the contract while they are open. A timeout waits in a flag of its round
+and reaches the log in round-robin turn. A waiting timeout whose
+identifier is about to open a new round goes to the log in that cycle,
+because the new round overwrites the line it logs. No timeout is dropped,
+and assertions in the engine check that a flag is never set twice or
+cleared before its log event.
 
 SLC and memory port
 ~~~~~~~~~~~~~~~~~~~

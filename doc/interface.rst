@@ -2431,6 +2431,11 @@ registers keep their values until the next event is logged.
        late cluster. A round that finishes at once because its (cluster,
        identifier) pair is quarantined is logged the same way. Identifier
        bit 0 = 1 marks a back-invalidation, whose line is then lost.
+       Rounds time out in the same cycle only when ``SNOOP_TIMEOUT`` is
+       lowered while they are open. They are separate events and reach the
+       log and ``IRQ_STATUS[0]`` one per cycle in turn, so the one logged
+       need not be the lowest identifier, and each later one sets
+       ``overflow``.
    * - ``COMPACK_LOG``
      - A CompAck timeout, the event of ``IRQ_STATUS[1]``, with the cluster,
        the transaction tag of the response and its line. Timeouts of

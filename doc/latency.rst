@@ -472,6 +472,11 @@ case, so the bound is not yet proven for the traffic that causes it.
      - ``S``, ``Hm``, ``B`` (``Wrnd``)
      - One round per cycle, the class arbiter over the own and
        back-invalidation rounds of the 16 entries. 14 cycles.
+   * - Report of a finished round
+     - Nothing
+     - Each round has done wires of its own to its entry and reports in the
+       cycle after it finishes, so rounds that finish in the same cycle do
+       not wait for each other.
    * - SLC bank
      - ``S`` (SLC read), ``H`` (SLC write) (``Wslc``)
      - One access per cycle with the class arbiter, every victim read
