@@ -448,13 +448,15 @@ module slh_snoop
 
   // Every round finishes by the end of the contract and is reported to its
   // entry in the next cycle, whatever other rounds finish with it. It is done
-  // once per opening, and its timeout is logged exactly once.
+  // once per opening, and its timeout is logged exactly once. A contract
+  // lowered with rounds open ends them in the cycle it changes.
   for (genvar r = 0; r < NumRounds; r++) begin : gen_round_checks
     `SLH_ASSERT(OneDataSourcePerRound, finish[r] |-> $countones(data_source_q[r]) <= 1)
     `SLH_ASSERT(DataOnlyWhenAnnounced,
                 finish[r] && complete[r] |-> data_expected_q[r] || (beats_q[r] == '0))
     `SLH_ASSERT(AtMostFullLine, finish[r] |-> beats_q[r] <= FullLine)
-    `SLH_ASSERT(RoundFinishedInTime, active_q[r] && !reported_q[r] |-> timer_q[r] <= expiry)
+    `SLH_ASSERT(RoundFinishedInTime,
+                active_q[r] && !reported_q[r] && $stable(timeout_i) |-> timer_q[r] <= expiry)
     `SLH_ASSERT(FinishedRoundReported, finish[r] |=> done_valid[r] && (done[r] == $past(result[r])))
     `SLH_ASSERT(ReportOnlyWhenFinished, done_valid[r] |-> $past(finish[r]))
     `SLH_ASSERT(
