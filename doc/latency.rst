@@ -528,14 +528,11 @@ comes ahead of it is counted in ``I(r)``.
      - ``S``, ``Hm``, ``B`` (``Wrnd``)
      - One round per cycle, the class arbiter over the own and
        back-invalidation rounds of the 16 entries. 14 cycles.
-   * - Report of a finished snoop round
-     - open
-     - One report per cycle through the class arbiter, with the class and
-       age of the round's issue (a back-invalidation with those it
-       inherits). A time-critical round waits only
-       for older time-critical rounds that finish in the same cycles and
-       for one best-effort turn. The snoop round figure of 32 cycles does
-       not count this wait, so it is open.
+   * - Report of a finished round
+     - Nothing
+     - Each round has done wires of its own to its entry and reports in the
+       cycle after it finishes, so rounds that finish in the same cycle do
+       not wait for each other.
    * - SLC bank
      - ``S`` (SLC read), ``H`` (SLC write) (``Wslc``)
      - One access per cycle with the class arbiter, every victim read
