@@ -49,14 +49,14 @@ module slh_tracker
     input  txn_id_t    [NumRequesters-1:0] compack_txn_id_i,
 
     // Snoop engine
-    output logic                            round_valid_o,
-    output snp_round_t                      round_o,
-    output logic        [ 2*NumEntries-1:0] round_urgent_o,
-    output entry_mask_t [ 2*NumEntries-1:0] round_age_o,
-    input  logic        [NumSnoopLanes-1:0] snp_data_valid_i,
-    input  snp_data_t   [NumSnoopLanes-1:0] snp_data_i,
-    input  logic                            snp_done_valid_i,
-    input  snp_done_t                       snp_done_i,
+    output logic                           round_valid_o,
+    output snp_round_t                     round_o,
+    input  logic       [NumSnoopLanes-1:0] snp_data_valid_i,
+    input  snp_data_t  [NumSnoopLanes-1:0] snp_data_i,
+    input  logic       [   NumEntries-1:0] own_done_valid_i,
+    input  snp_done_t  [   NumEntries-1:0] own_done_i,
+    input  logic       [   NumEntries-1:0] bi_done_valid_i,
+    input  snp_done_t  [   NumEntries-1:0] bi_done_i,
 
     // Lookup pipeline
     output logic                         lookup_req_valid_o,
@@ -469,8 +469,6 @@ module slh_tracker
   );
 
   assign round_valid_o = round_arb_valid;
-  assign round_urgent_o = round_arb_urgent;
-  assign round_age_o = round_arb_age;
   assign round_o = round_arb_index[0] ? bi_round[round_arb_index[RoundIndexWidth-1:1]] :
       round[round_arb_index[RoundIndexWidth-1:1]];
 
@@ -776,8 +774,10 @@ module slh_tracker
         .bi_round_grant_i   (bi_round_grant[e]),
         .snp_data_valid_i   (snp_data_valid_i),
         .snp_data_i         (snp_data_i),
-        .snp_done_valid_i   (snp_done_valid_i),
-        .snp_done_i         (snp_done_i),
+        .own_done_valid_i   (own_done_valid_i[e]),
+        .own_done_i         (own_done_i[e]),
+        .bi_done_valid_i    (bi_done_valid_i[e]),
+        .bi_done_i          (bi_done_i[e]),
         .slc_req_o          (slc_req[e]),
         .slc_o              (slc[e]),
         .slc_grant_i        (slc_grant[e]),
@@ -914,7 +914,7 @@ module slh_tracker
   `SLH_COVER(VictimBufferFull, victim_full_q && (slc_req & slc_victim) != '0)
   `SLH_COVER(TrackerYields, yield_q && mem_wr_req != '0)
   `SLH_ASSERT(MemWriteHeld, mem_wr_valid_o && !mem_wr_ready_i |=> mem_wr_valid_o)
-  `SLH_ASSERT(SnoopDoneForOpenRound, snp_done_valid_i |-> busy[snp_done_i.entry])
+  `SLH_ASSERT(SnoopDoneForOpenRound, ((own_done_valid_i | bi_done_valid_i) & ~busy) == '0)
   `SLH_ASSERT_KNOWN(LookupValidKnown, lookup_req_valid_o)
   `SLH_ASSERT_KNOWN(RoundValidKnown, round_valid_o)
   `SLH_ASSERT_KNOWN(SlcValidKnown, slc_req_valid_o)
