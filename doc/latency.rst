@@ -101,8 +101,7 @@ Terms
    * - ``D``, ``n``
      - One read of the line from DRAM beyond the snoop round it overlaps,
        and the number of such reads a chain can need (`Line reads`_).
-     - ``D`` = 16. ``n`` = 3 for a cluster in the first case below, 2 if a
-       back-invalidation passes its line.
+     - ``D`` = 16. ``n`` = 2 for a cluster in the first case below.
    * - ``V``
      - Waits before release for the victim read of another entry on the
        line, one for each entry of the chain and for the back-invalidation.
@@ -110,7 +109,7 @@ Terms
    * - ``I(r)``
      - Interference: the grants that can come ahead of the critical path
        over the whole latency (`Whole-transaction bound`_).
-     - 186 for a cluster in the first case below, 296 at ``TC_ENTRIES`` 2
+     - 201 for a cluster in the first case below, 331 at ``TC_ENTRIES`` 2
 
 The components without any wait are the following.
 
@@ -180,7 +179,7 @@ waits ``W...`` are those of the entry's class from the next sections.
 
 .. code-block:: text
 
-   t  = Wlkp + 3 + max(Wrnd + 32, War + 46, Wslc + 4)
+   t  = Wlkp + 3 + max(Wrnd + 32 + Wrep, War + 46, Wslc + 4)
         + (Wbuf + 1 for a transaction with write data)
    S  = t + 2 + Wch
    H  = max(S + 5,                            response, then CompAck
@@ -189,7 +188,7 @@ waits ``W...`` are those of the entry's class from the next sections.
             t + Wlkp + 4,                     drop of an unused SLC way
             t + Wbuf + 2)                     pass of the line
    Hm = max(S, the last four paths of H), with t and S without write data
-   B  = Wrnd + 32 + Wlkp + 3 + max(Wslc + 1, Wq) + 5
+   B  = Wrnd + 32 + Wrep + max(Wlkp + 3 + max(Wslc + 1, Wq) + 5, Wbuf + 2)
 
 The victim read starts right after the lookup, next to the snoop round and
 the DRAM read, and the fill that overwrites the victim's way waits for it.
@@ -211,11 +210,11 @@ passed the lookup when it was placed, or the last of them had nothing to
 pass or had handed the line over without a successor. The pass is offered
 in the cycle after the round ends, waits for the port buffer bus at the
 back-invalidation's class and age, and ends the claim in the cycle after
-its grant, so it ends ``Wbuf`` + 2 cycles after the round. That is inside
-``B``, whose SLC lookup and write of the dirty line run beside it and take
-longer. Note that the pass is one more port buffer grant with the key of the
-oldest transaction waiting behind the back-invalidation, and the grant
-counts in `Grants ahead`_ do not include it yet.
+its grant, so it ends ``Wbuf`` + 2 cycles after the round. The SLC lookup
+and write of the dirty line run beside it and usually take longer. The pass
+is one more port buffer grant, with the key of the oldest transaction
+waiting behind the back-invalidation, and `Grants ahead`_ counts it with
+that transaction.
 
 The chain terms of the bound take these paths with no grant ahead and with
 the line passed, so without the ``War + 46`` and ``Wslc + 4`` sources. What
@@ -235,7 +234,7 @@ engine operation has ``t`` = 36 and the paths 46, 41, 47, 41 and 38, so
 + 5 = 47.
 
 With every wait counted in its own figure, as the term checks assert them,
-the same paths come to ``S`` = 101 and ``H`` = 148 for an urgent cluster
+the same paths come to ``S`` = 108 and ``H`` = 155 for an urgent cluster
 write-back (the example of `Grants ahead`_).
 
 Arbitration after admission
@@ -249,9 +248,10 @@ every pair, which of the two was admitted first. An admission makes the new
 entry younger than every other entry, so the matrix is always a strict total
 order, and assertions check that in every test.
 
-Seven kinds of resource share one kind of arbiter (``slh_class_arb``): the
-port buffer read, the lookup pipeline, the snoop round issue, the SLC data
-port and the port into the memory write queue in the tracker, the DRAM read
+Eight kinds of resource share one kind of arbiter (``slh_class_arb``): the
+port buffer read, the lookup pipeline, the snoop round issue, the report of
+a finished snoop round, the SLC data port and the port into the memory
+write queue in the tracker, the DRAM read
 address in the memory port, and each requester's response and data channels.
 Every request carries a class and an age. The arbiter grants urgent requests
 first and, within the class, the request with the oldest age, and the lower
@@ -369,6 +369,9 @@ contract holds:
    * - Snoop round issue
      - 1
      - 1
+   * - Snoop round report
+     - 1
+     - 1
    * - SLC data port, besides the victim read
      - 2 (a read and a write)
      - 1
@@ -380,12 +383,16 @@ contract holds:
      - 0
 
 An older transaction of the class can also be the oldest waiter of one
-back-invalidation, whose work then goes with its key, and at the SLC data
-port so do up to two own accesses of the entry that started it. So one older
-transaction brings at most ``k`` requests: 1 at the port buffer read and the
-DRAM read address, 3 + 1 + 1 = 5 at the lookup, 3 at the round issue and the
-write-queue port, and 2 + 1 + 1 + 2 = 6 at the SLC data port. The pool build
-has no back-invalidation, so there ``k`` is 1, 3, 1, 2 and 1.
+back-invalidation, whose work then goes with its key. So does the pass of
+that back-invalidation's line on the port buffer bus, and at the SLC data
+port up to two own accesses of the entry that started it. So one older
+transaction brings at most ``k`` requests: 1 + 1 = 2 at the port buffer
+read, 1 at the DRAM read address, 3 + 1 + 1 = 5 at the lookup, 3 at the
+round issue, the round report and the write-queue port, and 2 + 1 + 1 + 2 =
+6 at the SLC data port. The pool build has no back-invalidation and no snoop
+engine, so there ``k`` is 1, 3, 1, 2 and 1 at the port buffer read and the
+DRAM read address, the lookup, the round issue, the SLC data port and the
+write-queue port.
 
 An urgent request waits for the requests of at most ``uT - 1`` older
 time-critical transactions, ``n = (uT - 1) * k``, and for the best-effort
@@ -412,9 +419,9 @@ data port, whose victim reads are always urgent.
      - Best-effort
      - Urgent, example above
    * - Port buffer read ``Wbuf``
-     - ``n + b(n)``, ``k`` = 1
-     - ``g``, 143
-     - 5
+     - ``n + b(n)``, ``k`` = 2
+     - ``g``, 278
+     - 10
    * - Lookup ``Wlkp``
      - ``n + b(n) + 1``, ``k`` = 5
      - ``g + 1``, 684
@@ -422,6 +429,10 @@ data port, whose victim reads are always urgent.
    * - Snoop round issue ``Wrnd``
      - ``n + b(n)``, ``k`` = 3
      - ``g``, 413
+     - 14
+   * - Snoop round report ``Wrep``
+     - ``n + b(n)``, ``k`` = 3, or 0 in the pool build
+     - ``g``, 413, or 0 in the pool build
      - 14
    * - SLC data port ``Wslc``
      - ``W`` above, ``k`` = 6
@@ -466,7 +477,7 @@ cluster line that is 56 cycles. The dataless response channel works the
 same way, one response per cycle.
 
 Compared with round-robin, the order helps where a transaction makes one
-request (the port buffer read, the DRAM read address and the channels),
+request (the DRAM read address and the channels),
 because only older time-critical transactions count instead of every
 urgent entry. It costs where a transaction can make several, because an
 older one can come back within our wait. Each use of an older transaction is
@@ -514,10 +525,11 @@ comes ahead of it is counted in ``I(r)``.
        offering entry, and an offering entry and its taker make one request at a
        time, as the offering entry's own buffer read did, so the urgent
        contenders stay ``uT``. The offering entry hands over in the cycle
-       after the grant.
+       after the grant. A back-invalidation's pass has the key of its oldest
+       waiter, which is the second use of ``k`` = 2.
    * - Port buffer read of write data
      - ``S`` (``Wbuf``)
-     - One shared read port with the class arbiter. 5 cycles for an
+     - One shared read port with the class arbiter. 10 cycles for an
        urgent entry in the example above.
    * - Lookup arbitration
      - ``S``, ``H``, ``Hm``, ``B`` (``Wlkp``)
@@ -529,13 +541,16 @@ comes ahead of it is counted in ``I(r)``.
      - One round per cycle, the class arbiter over the own and
        back-invalidation rounds of the 16 entries. 14 cycles.
    * - Report of a finished snoop round
-     - open
+     - ``S``, ``H``, ``Hm``, ``B`` (``Wrep``)
      - One report per cycle through the class arbiter, with the class and
        age of the round's issue (a back-invalidation with those it
-       inherits). A time-critical round waits only
-       for older time-critical rounds that finish in the same cycles and
-       for one best-effort turn. The snoop round figure of 32 cycles does
-       not count this wait, so it is open.
+       inherits). A round waits for the older rounds of its class that
+       finish in the same cycles and for the best-effort turns among them.
+       Every round that could be granted ahead at the issue can also finish
+       beside ours, so ``Wrep`` takes the count of ``Wrnd``, 14 cycles. The
+       snoop round figure of 32 cycles does not contain it. With a done
+       signal per entry instead of the shared report, ``Wrep`` and its
+       share of ``I(r)`` are zero.
    * - SLC bank
      - ``S`` (SLC read), ``H`` (SLC write) (``Wslc``)
      - One access per cycle with the class arbiter, every victim read
@@ -693,6 +708,8 @@ time out needs a filter hit and only a miss allocates at the access. The
 hold of a timed-out entry therefore has only the paths of ``H``. The entry
 behind looks up only after its release (``LookupAfterHandOver``), which
 waits for the rewrite, so it reads the rewritten filter and looks up once.
+None of this work arises while every contract holds, so the
+whole-transaction bound and the term figures do not depend on it.
 
 One case stays open. The lookup sends a rewrite back when a lookup just
 ahead of it chose the same line as its filter victim, and the rewrite then
@@ -743,14 +760,18 @@ buffer bus to the entry behind it, in grant cycles:
      - Chain predecessor
      - Our own back-invalidation
    * - Port buffer bus
-     - 2
-     - 0
+     - 3
+     - 1
      - 0
    * - Lookup
      - 5
      - 2
      - 1
    * - Snoop round issue
+     - 3
+     - 2
+     - 1
+   * - Snoop round report
      - 3
      - 2
      - 1
@@ -767,24 +788,28 @@ buffer bus to the entry behind it, in grant cycles:
      - 2
      - 1
    * - Sum
-     - 21
-     - 11
-     - 4
+     - 25
+     - 14
+     - 5
 
 A chain predecessor does its own work inside its hold, which is already
 a term, and hands the line over before our entry starts. It can still
 come ahead of us with its SLC write after the hand-over, and with the
 back-invalidation it starts and the one it gives its key to as the oldest
-waiter, with the two SLC accesses of the entry that started that one. Our
-own back-invalidation runs beside us with our key, so its uses count too.
-In the pool build there is no back-invalidation, and an older transaction
-off the chain brings 11 (2, 3, 1, 2, 2 and 1) and a chain predecessor 1.
+waiter, with the pass of that one's line and the two SLC accesses of the
+entry that started it. Our own back-invalidation runs beside us with our
+key, so its uses count too. Its pass goes with the key of its oldest waiter,
+which is counted with that transaction if it is older than ours and is
+never ahead of us otherwise. Every round brings its report. In the pool
+build there is no back-invalidation and no report, and an older
+transaction off the chain brings 11 (2, 3, 1, 2, 2 and 1) and a chain
+predecessor 1.
 
 An urgent transaction counts the older time-critical transactions, at most
 ``uT - 1``, of which those on its chain count as predecessors. With
 ``TC_ENTRIES`` at 1 in the first case below the four older ones (three
-clusters and the engine) can all be on our chain, so they bring 4 x 11 + 4
-= 48 cycles. At 2, four more are off the chain and bring 4 x 21 = 84 more.
+clusters and the engine) can all be on our chain, so they bring 4 x 14 + 5
+= 61 cycles. At 2, four more are off the chain and bring 4 x 25 = 100 more.
 A best-effort transaction counts every older best-effort transaction, at
 most one in each other entry.
 
@@ -796,14 +821,14 @@ because the run of 8 time-critical grants can have come from requests that
 did not hold us up. So every request on the critical path can meet one
 turn, and every 8 grants ahead of it one more. A chain entry has at most
 these requests on its critical path: its port buffer read, its lookup, its
-DRAM read address (2 cycles a grant), its victim read and SLC write after
-settling (or the pass of its line), and the victim read of another entry
-that it can wait for before release. That is 7 turn cycles for each entry
-of the chain and for us, and 4 for a back-invalidation ahead (round,
-lookup, write, and the lookup it sends back). The 8-in-a-row turns add
-``floor(N / 8)`` at each resource, where ``N`` counts the grants of the
-older transactions there. For the first case that is 5 x 7 + 4 + 3 = 42
-cycles.
+DRAM read address (2 cycles a grant) or else its round issue and report,
+its victim read and SLC write after settling (or the pass of its line),
+and the victim read of another entry that it can wait for before release.
+That is 7 turn cycles for each entry of the chain and for us, and 5 for a
+back-invalidation ahead (round, report, lookup, write, and the lookup it
+sends back). The 8-in-a-row turns add ``floor(N / 8)`` at each resource,
+where ``N`` counts the grants of the older transactions there. For the
+first case that is 5 x 7 + 5 + 4 = 44 cycles.
 
 Victim reads
 ~~~~~~~~~~~~
@@ -842,33 +867,41 @@ the first entry of a chain that needs the line's data reads it, and every
 later entry takes it. That read can be from DRAM, so the first ``D`` is
 counted once per chain, in the hold of the reader or in our own service.
 
-Two kinds of entry pass nothing, and the entry behind them that needs the
-data reads it again.
+A MakeUnique or MakeInvalid whose round returned data drops it, so its
+entry holds no current line, and the entry behind it that needs the data
+reads it again. A back-invalidation passes the line it took or its round
+data (`Hold paths`_). It has neither only in three cases, and none of them
+adds a read.
 
-* A MakeUnique or MakeInvalid whose round returned data drops it, so its
-  entry holds no current line.
-* A back-invalidation holds no line of the chain. Its dirty data goes into
-  the SLC or the write queue, and the entry behind it reads the line from
-  the SLC, the queue or DRAM.
+* No entry on the victim line had passed the lookup when it was placed.
+  Every entry of our chain that looks up is then behind it, so the read
+  behind it is the first read of the chain.
+* The last entry ahead of it had nothing to pass. That entry is a dropper,
+  whose read behind it is already counted, or it got no line and so had no
+  read ahead of it.
+* The last entry ahead of it had handed the line over without a successor.
+  An entry that waits on the line is always the successor, so that entry
+  handed over before any later entry of our chain was admitted, and its
+  read is outside our latency. An entry that took its line and is then
+  sent back keeps it, unless the back-invalidation passes a newer one.
 
-A read needs a reader behind the entry that passes nothing, and the readers
-are the peers that drop nothing and ourselves. So a chain needs at most
-``n = min(1 + d + b, P - d + 1)`` reads, where ``d`` is the number of
-droppers ahead and ``b`` is 1 with a back-invalidation ahead. An engine
-line operation never drops data, and a partial write that had no whole
-line leaves the newest line in the SLC, which the entry behind reads in
-4 cycles, inside the round. An entry that joins after the entry ahead has
+A read needs a reader behind a dropper, and the readers are the peers that
+drop nothing and ourselves. So a chain needs at most
+``n = min(1 + d, P - d + 1)`` reads, where ``d`` is the number of droppers
+ahead. An engine line operation never drops data, and a partial write that
+had no whole line leaves the newest line in the SLC, which the entry behind
+reads in 4 cycles, inside the round. An entry that joins after the entry ahead has
 handed over gets no offer and reads the line itself. Then the entry ahead
 has only its SLC write left (its claim), which is shorter than ``H - D``,
 so the read is inside the hold that the bound counts for the entry ahead.
 
 For a cluster behind the three other clusters and the engine, one
-MakeInvalid ahead and the back-invalidation give ``n`` = min(3, 3) = 3,
-for example in the chain ReadShared, MakeInvalid, ReadShared, engine
-clean, back-invalidation, our ReadShared. With a back-invalidation that
-passes the line it holds, ``b`` drops out of the first count and ``n`` =
-2. The design on this branch has the back-invalidation pass nothing, so
-its figures are those with ``n`` = 3.
+MakeInvalid ahead gives ``n`` = min(2, 3) = 2, for example in the chain
+ReadShared, MakeInvalid, ReadShared, engine clean, back-invalidation, our
+ReadShared. The first ReadShared reads the line, the second reads it again
+after the MakeInvalid, and the back-invalidation passes that line on to
+us. Two droppers give min(3, 2) = 2 as well. An AXI port or the engine
+behind four peers can find two droppers, so ``n`` = 3 there.
 
 The check
 ~~~~~~~~~
@@ -891,8 +924,8 @@ chain of the example) the bound comes to
 
 .. code-block:: text
 
-   W 63 + A 2 + 3 x H 52 + Hm 47 + B 47 + K 4 + S 46 + 3 x D 16 + V 12
-   + I (48 uses + 42 turns + 83 victim reads + 13 turns among them) = 611
+   W 63 + A 2 + 3 x H 52 + Hm 47 + B 47 + K 4 + S 46 + 2 x D 16 + V 12
+   + I (61 uses + 44 turns + 83 victim reads + 13 turns among them) = 610
 
 Why each term appears once
 --------------------------
@@ -957,24 +990,21 @@ for comparison.
      - ``S``
      - ``I(r)``
      - Cluster bound, read and with write data
-     - With a back-invalidation that passes its line
      - Per-entry ``H`` and ``B`` of the term checks
    * - 1 for every cluster (reset)
      - 5
      - 52
      - 46, 47
-     - 186
-     - 611, 612
-     - 592, 593
-     - 148, 131
+     - 201
+     - 610, 611
+     - 155, 145
    * - 2 for every cluster
      - 9
      - 56
      - 50, 51
-     - 296
-     - 737, 738
-     - 717, 718
-     - 238, 200
+     - 331
+     - 756, 757
+     - 247, 228
 
 At 2 the cluster's data channel waits for one more line (``Wch`` = 12, so
 ``H`` and ``S`` grow by 4), and four older time-critical transactions can
@@ -996,8 +1026,9 @@ and the AXI ports are best-effort everywhere. The figures are those of the
 chain terms with the reset contracts (snoop 24, CompAck 2). ``S`` is the one
 with write data, because ``BOUND[r]`` must hold for every transaction of
 the requester. ``n`` is the largest number of line reads over the chains
-the requester can find, which for every shareable case here is one
-MakeUnique or MakeInvalid ahead with the back-invalidation.
+the requester can find. That is 2 for a cluster and 3 for the AXI ports
+and the engine, which can find two MakeUnique or MakeInvalid operations
+ahead among four peers.
 
 .. list-table::
    :header-rows: 1
@@ -1020,9 +1051,9 @@ MakeUnique or MakeInvalid ahead with the back-invalidation.
      - 47
      - 51
      - 47
-     - 3 x 16
-     - 12 + 186
-     - 612
+     - 2 x 16
+     - 12 + 201
+     - 611
    * - AXI port 0 to 2, best-effort shareable region
      - 63
      - 2
@@ -1031,8 +1062,8 @@ MakeUnique or MakeInvalid ahead with the back-invalidation.
      - 51
      - 51
      - 3 x 16
-     - 14 + 2789
-     - 3504
+     - 14 + 3301
+     - 4016
    * - AXI port 3, same region
      - 127
      - 2
@@ -1041,8 +1072,8 @@ MakeUnique or MakeInvalid ahead with the back-invalidation.
      - 51
      - 51
      - 3 x 16
-     - 14 + 2789
-     - 3568
+     - 14 + 3301
+     - 4080
    * - AXI port 0 to 2, private region
      - 63
      - 2
@@ -1051,8 +1082,8 @@ MakeUnique or MakeInvalid ahead with the back-invalidation.
      - 0
      - 51
      - 1 x 16
-     - 4 + 2893
-     - 3115
+     - 4 + 3433
+     - 3655
    * - Maintenance engine, time-critical region
      - 255
      - 2
@@ -1061,8 +1092,8 @@ MakeUnique or MakeInvalid ahead with the back-invalidation.
      - 51
      - 47
      - 3 x 16
-     - 12 + 187
-     - 810
+     - 12 + 204
+     - 827
 
 A predecessor's ``H`` is taken with the longest ``Wch`` of its class over
 the other requesters in the host mask. The best-effort predecessors of an
@@ -1071,8 +1102,8 @@ channel (56 cycles), while the port's own ``S`` uses its own (12). The
 back-invalidation ahead of an AXI port's transaction has the port's class,
 because the port's transaction is its oldest waiter or waits behind an
 older one of the same region. A best-effort transaction counts all 15
-other entries as older, so its ``I(r)`` is 9 x (15 - c) x 21 + 9 x c x 11 +
-9 x 4 + 8 x T for a chain of ``c`` entries with ``T`` turn cycles. In the
+other entries as older, so its ``I(r)`` is 9 x (15 - c) x 25 + 9 x c x 14 +
+9 x 5 + 8 x T for a chain of ``c`` entries with ``T`` turn cycles. In the
 private region there is no chain to take the place of older transactions,
 so ``I(r)`` is larger there than in the shareable one.
 
@@ -1086,8 +1117,8 @@ engine.
 
 The table leaves out ``Wp``. A clean to physical storage, from a cluster or
 from the engine, adds ``Wp`` (`Waits after admission`_) to the bound of its
-own requester: 761 cycles for a cluster (its clean has no write data) and
-960 for the engine. Nobody else waits for the copy or token it queues, because a
+own requester: 760 cycles for a cluster (its clean has no write data) and
+977 for the engine. Nobody else waits for the copy or token it queues, because a
 read of a queued line is answered from the queue. For the engine the
 service term is its own line operation (``Hm``) and no other maintenance
 operation can be ahead of it.
@@ -1108,38 +1139,42 @@ Missed target
 -------------
 
 The requirement for a cluster in the first case is at most 384 cycles, and
-that stays the target. The sound bound is 611 cycles for a read and 612
-with write data, so the target is missed by 227 and 228 cycles. At
-``TC_ENTRIES`` 2 the bound is 737 and 738.
+that stays the target. The sound bound is 610 cycles for a read and 611
+with write data, so the target is missed by 226 and 227 cycles. At
+``TC_ENTRIES`` 2 the bound is 756 and 757.
 
-The chain alone, with no grant ahead of any request, is 425 cycles for a
+The chain alone, with no grant ahead of any request, is 409 cycles for a
 read:
 
 .. code-block:: text
 
-   W 63 + A 2 + 3 x H 52 + Hm 47 + B 47 + K 4 + S 46 + 3 x D 16 + V 12 = 425
+   W 63 + A 2 + 3 x H 52 + Hm 47 + B 47 + K 4 + S 46 + 2 x D 16 + V 12 = 409
 
-That is 41 over the target before any interference. Three reads of the line
-(two more than a chain with nothing that drops the line) cost 32, the
+That is 25 over the target before any interference. Two reads of the line
+(one more than a chain with nothing that drops the line) cost 16, the
 victim claims 12 and the lost lookup 4. Each hold also keeps its own lookup
 and its grant cycle (4), because lookups do not run ahead, and the data
 channel wait of its requester (8).
 
-The other 186 cycles are interference:
+The other 201 cycles are interference:
 
 * 96 for victim reads. Every victim read goes first at the SLC data port,
-  and over a latency of 548 cycles from the slot start up to 15 + 68 = 83
+  and over a latency of 547 cycles from the slot start up to 15 + 68 = 83
   of them can come while our critical path waits there. They also count
   toward the 8 time-critical grants before a best-effort turn, which adds
   13 turns at that port.
-* 42 for best-effort turns, 39 cycles of turns that can be due at the
-  requests of the critical path and 3 more among the grants of older
+* 44 for best-effort turns, 40 cycles of turns that can be due at the
+  requests of the critical path and 4 more among the grants of older
   transactions at the other ports.
-* 48 for the uses of the four older time-critical transactions on the
-  chain outside their holds (4 x 11) and of our own back-invalidation (4).
+* 61 for the uses of the four older time-critical transactions on the
+  chain outside their holds (4 x 14) and of our own back-invalidation (5).
 
-A back-invalidation that passes the line it holds takes one read out (592
-and 593). Lookups run ahead would take the lookup out of every hold behind
+The shared report of finished snoop rounds costs 14 of these cycles: 9
+reports, a turn among them, the turn at the report of the back-invalidation
+ahead, and two victim reads and a turn that the longer latency lets in.
+With a done signal per entry they drop out and
+the bound falls to 596 for a read and 597 with write data, and to 728 and
+729 at ``TC_ENTRIES`` 2. Lookups run ahead would take the lookup out of every hold behind
 the back-invalidation. The victim-read and turn terms count every victim
 read in flight and a due turn at every request, which the design allows,
 so cutting them needs a change to the SLC data port order or the turn
@@ -1163,9 +1198,9 @@ measured read becomes eligible behind a
 time-critical read of its own cluster, so the test sets ``TC_ENTRIES`` to 2
 for every cluster and its bound is the one for 2.
 
-The case reaches every chain term. Its bound at ``TC_ENTRIES`` 2 is 737
-cycles (the chain of the first case with one dropper assumed, so three line
-reads), and the test measured 231 (`Measured results`_). The chain ahead is
+The case reaches every chain term. Its bound at ``TC_ENTRIES`` 2 is 756
+cycles (the chain of the first case with one dropper assumed, so two line
+reads), and the test measured 191 (`Measured results`_). The chain ahead is
 admitted during our own slot wait, so ``W`` and the chain overlap. In that
 run the last response beats of the chain came 42 cycles apart, against
 ``H`` = 56 with no grant ahead, and no interference came near its figure.
@@ -1173,7 +1208,8 @@ run the last response beats of the chain came 42 cycles apart, against
 ``test_latency_worst_case_chain`` builds the same chain with every cluster,
 AXI port and the engine time critical, so 12 older time-critical
 transactions, and derives its bound on its own from the terms for the chain
-it builds (no dropper, so two line reads): 830 cycles. It measured 231, the
+it builds (no dropper, and the back-invalidation passes its line, so one
+line read): 872 cycles. It measured 231, the
 chain's last response beats again 42 cycles apart, and L was read from DRAM
 once.
 
@@ -1331,14 +1367,14 @@ the cycle the port can take it:
      - B in cycle ``t_w + 3 + (K + 1) * U(r) + T(N) + 2 + K``. The last ``K``
        cycles are the B responses of other bursts that can go first.
 
-For example, AXI port 0 in a private region has ``L`` = 3115 and ``R`` =
-2476, so ``U`` = 5591 with 16-byte beats. A 256-beat INCR read of 16-byte
+For example, AXI port 0 in a private region has ``L`` = 3655 and ``R`` =
+2647, so ``U`` = 6302 with 16-byte beats. A 256-beat INCR read of 16-byte
 beats is 64 pieces. Alone on the port (``K`` = 0) its last line reaches the
-port at most 63 x 5591 + 3115 = 355,348 cycles after its first piece became
+port at most 63 x 6302 + 3655 = 400,681 cycles after its first piece became
 eligible, and with one other burst outstanding (``K`` = 1) at most 2 x 63 x
-5591 + 3115 = 707,581 cycles. A one-line read of another ID that arrives
-behind it sees ``K`` = 1 and ``T(1)`` = 3115, so its last R beat is on the
-pins at most 4 + 2 x 5591 + 3115 + 2 + 15 + 4 = 14,322 cycles after its AR
+6302 + 3655 = 797,707 cycles. A one-line read of another ID that arrives
+behind it sees ``K`` = 1 and ``T(1)`` = 3655, so its last R beat is on the
+pins at most 4 + 2 x 6302 + 3655 + 2 + 15 + 4 = 16,284 cycles after its AR
 handshake, instead of waiting for the 64 pieces.
 
 Measuring at the pins
@@ -1374,8 +1410,8 @@ back-invalidation first waits for the victim line's chain, whose entry
 ahead can be of either class, and runs at either class. So ``R`` is ``H``
 of the entry's class, or ``Wlkp + 3 + H + B`` with the longer ``Wlkp``,
 ``H`` and ``B`` of the two classes for an entry that can start a
-back-invalidation. Under the reset table that is 684 + 3 + 2476 + 1956 =
-5119 cycles for a cluster and 2476 for an AXI port. It is a design figure like
+back-invalidation. Under the reset table that is 684 + 3 + 2647 + 2369 =
+5703 cycles for a cluster and 2647 for an AXI port. It is a design figure like
 the terms above.
 
 Measured results
@@ -1403,52 +1439,52 @@ the requesters of the row (a read can have a bound a few cycles lower).
      - Bound (cycles)
    * - ``test_latency_worst_case``
      - cluster 0, the directed worst case, at ``TC_ENTRIES`` 2
-     - 231
-     - 737
+     - 191
+     - 756
    * - ``test_latency_worst_case_chain``
      - cluster 0, the passing chain, every requester time critical
      - 231
-     - 830
+     - 872
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
      - 243
-     - 697
+     - 717
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
      - 94, 159, 265
-     - 612, 3740 to 3804, 810
+     - 611, 4209 to 4273, 827
    * - ``test_latency_io`` and its two seeds
      - clusters, AXI ports, engine
      - 112, 127, 183
-     - 1140, 1140 to 1204, 1338
+     - 1155, 1155 to 1219, 1372
    * - ``test_mixed_random`` and its two seeds
      - clusters, AXI ports, engine
-     - 111, 170, 239
-     - 1140, 3776 to 3840, 1338
+     - 107, 170, 239
+     - 1155, 4245 to 4309, 1372
    * - ``test_latency_urgent_io`` and its two seeds
      - clusters, AXI ports, engine
      - 98, 158, 239
-     - 990, 990 to 1054, 1188
+     - 1005, 1005 to 1069, 1222
    * - ``test_latency_best_effort`` and its two seeds
      - clusters, best-effort AXI ports, engine
      - 135, 162, 265
-     - 612, 3366 to 3430, 810
+     - 611, 3880 to 3944, 827
    * - ``test_latency_stress`` and its three seeds
      - clusters, AXI ports
      - 135, 171
-     - 612, 3265 to 3329
+     - 611, 3787 to 3851
    * - ``test_latency_writeback_storm`` and its two seeds
      - clusters, AXI ports
      - 105, 126
-     - 530, 3265 to 3329
+     - 524, 3787 to 3851
    * - ``test_mem_random`` and its two seeds
      - clusters, AXI ports
      - 119, 167
-     - 1140, 3301 to 3365
+     - 1155, 3823 to 3887
    * - ``test_dr11_table_swap``
      - clusters across the swap
      - 100
-     - 668 for cluster 0, 612 for the others
+     - 667 for cluster 0, 611 for the others
    * - ``test_pool_random`` and its three seeds
      - pool AXI ports 0 to 6, port 7
      - 106, 165
@@ -1457,9 +1493,9 @@ the requesters of the row (a read can have a bound a few cycles lower).
      - maintenance engine, one-line commands other than clean to physical
        storage, from the start write to the done interrupt
      - 275
-     - 810
+     - 827
 
 The largest maximum against its bound is the directed AXI worst case, 243
-cycles against 697, about a third. The term checks and the
+cycles against 717, about a third. The term checks and the
 whole-transaction check passed in every test of ``make test``, so no single
 term and no transaction went over its figure either.

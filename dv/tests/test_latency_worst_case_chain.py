@@ -55,7 +55,7 @@ LOOKUP, SNOOP_ROUND, DRAM_READ, SLC_READ, RESPONSE, COMPACK, WRITE = 3, 32, 46, 
 VICTIM_PATH, ADMISSION, URGENT_RUN, ENTRIES = 6, 2, 8, 16
 LOOKUP_GRANT, DRAM_GRANT, BUFFER_READ, PASS, VICTIM_CLAIM = 1, 2, 1, 2, 2
 # Turn cycles on one chain entry's critical path and on a back-invalidation's
-ENTRY_TURNS, BACK_INVAL_TURNS = 7, 4
+ENTRY_TURNS, BACK_INVAL_TURNS = 7, 5
 
 
 def regions():
@@ -78,8 +78,8 @@ def cluster_read_bound(slot_gap):
     Every cluster (two time-critical entries each), AXI port and the engine
     is time critical, so up to 12 older time-critical transactions, 4 of
     them on the chain (three clusters and the engine) and a
-    back-invalidation ahead. Nothing ahead drops snoop data, so the
-    back-invalidation is the one entry that can make a second read of L."""
+    back-invalidation ahead. Nothing ahead drops snoop data and the
+    back-invalidation passes the line it takes, so L is read once."""
     lookup = LOOKUP_GRANT + LOOKUP
     settled = lookup + SNOOP_ROUND
     cluster_channel = 4 * (TC_LIMIT + 1)
@@ -89,14 +89,14 @@ def cluster_read_bound(slot_gap):
     engine_hold = max(settled + RESPONSE + engine_channel, settled + VICTIM_PATH + WRITE)
     back_invalidation = SNOOP_ROUND + lookup + VICTIM_PATH + WRITE + lookup
     service = settled + RESPONSE + cluster_channel
-    reads = 2
+    reads = 1
     dram = DRAM_GRANT + DRAM_READ - SNOOP_ROUND
     chain = len(PREDECESSORS) + 1
     older = 4 * TC_LIMIT + 4 + 1 - 1
-    # Grant cycles per resource: buffer, lookup, round, SLC, DRAM address, write queue
-    off_chain = (2, 5, 3, 6, 2, 3)
-    on_chain = (0, 2, 2, 5, 0, 2)
-    own_back = (0, 1, 1, 1, 0, 1)
+    # Grant cycles per resource: buffer, lookup, round, SLC, DRAM address, write queue, round report
+    off_chain = (3, 5, 3, 6, 2, 3, 3)
+    on_chain = (1, 2, 2, 5, 0, 2, 2)
+    own_back = (0, 1, 1, 1, 0, 1, 1)
     grants = [(older - chain) * x + chain * y + z for x, y, z in zip(off_chain, on_chain, own_back)]
     # The SLC data port's turns also fall among the victim reads
     fractions = [g // URGENT_RUN for g in grants]

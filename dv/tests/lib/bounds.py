@@ -133,7 +133,8 @@ class Uses:
     holds (Arbitration after admission, Grants ahead): its own, those of the
     back-invalidation it starts, and those of one back-invalidation it gives
     its key to as the oldest waiter, with the starting entry's own SLC
-    accesses that go with that key."""
+    accesses that go with that key. The pass of a back-invalidation's line
+    to the entry behind it has the oldest waiter's key."""
     buffer: int
     lookup: int
     round: int
@@ -145,10 +146,11 @@ class Uses:
 def transaction_uses(build=HN):
     if not build.cluster_entries:
         return Uses(buffer=1, lookup=3, round=1, slc=2, address=1, queue=1)
-    # Own: access, retried access, drop; one round; SLC read and write; one
-    # write. Started back-invalidation: one of each. Inherited: one of each,
-    # and two SLC accesses of the starting entry.
-    return Uses(buffer=1, lookup=3 + 1 + 1, round=1 + 1 + 1, slc=2 + 1 + (1 + 2), address=1,
+    # Own: buffer read, access, retried access, drop; one round; SLC read and
+    # write; one write. Started back-invalidation: one of each. Inherited: one
+    # of each, the pass of its line, and two SLC accesses of the starting
+    # entry.
+    return Uses(buffer=1 + 1, lookup=3 + 1 + 1, round=1 + 1 + 1, slc=2 + 1 + (1 + 2), address=1,
                 queue=1 + 1 + 1)
 
 
@@ -166,6 +168,7 @@ class Waits:
     address: int
     queue: int
     victim: int
+    report: int = 0
 
 
 def turns(count, terms=TERMS):
@@ -209,12 +212,16 @@ def class_waits(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
     uses = transaction_uses(build)
     transactions = time_critical_transactions(regions, build, tc_entries)
     victim = urgent_wait(NUM_ENTRIES - 1, terms) + 1
+    # The report of a finished round waits for as many grants as its issue,
+    # and the pool build has no snoop engine to report
+    engine = 1 if build.cluster_entries else 0
     if urgent:
         older = max(transactions - 1, 0)
+        rounds = urgent_wait(older * uses.round, terms)
         return Waits(urgent_wait(older * uses.buffer, terms), urgent_wait(older * uses.lookup, terms) + 1,
-                     urgent_wait(older * uses.round, terms), urgent_slc_wait(older * uses.slc, terms),
+                     rounds, urgent_slc_wait(older * uses.slc, terms),
                      2 * (urgent_wait(older * uses.address, terms) + 1),
-                     urgent_wait(older * uses.queue, terms) + terms.victim_path, victim)
+                     urgent_wait(older * uses.queue, terms) + terms.victim_path, victim, engine * rounds)
     older = NUM_ENTRIES - 1
     any_urgent = transactions > 0
 
@@ -222,7 +229,7 @@ def class_waits(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
         return relaxed_wait(older * per_transaction, any_urgent, terms)
     return Waits(grants(uses.buffer), grants(uses.lookup) + 1, grants(uses.round),
                  relaxed_wait(older * uses.slc, True, terms), 2 * (grants(uses.address) + 1),
-                 grants(uses.queue) + terms.victim_path, victim)
+                 grants(uses.queue) + terms.victim_path, victim, engine * grants(uses.round))
 
 
 def channel_wait(urgent, requester, regions, build=HN, terms=TERMS, tc_entries=None):
@@ -265,14 +272,15 @@ class Hold:
 def hold_paths(waits, channel, terms=TERMS):
     """Hold paths of the latency bound section, with channel the Wch of the
     response channel."""
-    settle = waits.lookup + terms.lookup + max(waits.round + terms.snoop_round, waits.address + terms.dram_read,
-                                               waits.slc + terms.slc_read)
+    settle = waits.lookup + terms.lookup + max(waits.round + terms.snoop_round + waits.report,
+                                               waits.address + terms.dram_read, waits.slc + terms.slc_read)
     settle_data = settle + waits.buffer + terms.buffer_read
 
     def paths(start):
         return (max(start, waits.lookup + terms.lookup + waits.victim) + waits.slc + terms.write,
                 start + waits.queue + terms.write,
-                start + waits.lookup + terms.drop)
+                start + waits.lookup + terms.drop,
+                start + waits.buffer + PASS)
 
     service = settle + terms.response + channel
     service_data = settle_data + terms.response + channel
@@ -284,12 +292,14 @@ def back_invalidation(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
     """B of a back-invalidation of the class, or 0 where nothing can
     back-invalidate. One ahead of a transaction has the class and age of its
     oldest waiter, whose region is the transaction's own. Its SLC write can
-    wait one more grant for its entry's own SLC read."""
+    wait one more grant for its entry's own SLC read, and the pass of its
+    line runs beside its lookup."""
     if not build.cluster_entries:
         return 0
     waits = class_waits(urgent, regions, build, terms, tc_entries)
-    return (waits.round + terms.snoop_round + waits.lookup + terms.lookup + max(waits.slc + 1, waits.queue)
-            + terms.write)
+    settled = waits.round + terms.snoop_round + waits.report
+    return max(settled + waits.lookup + terms.lookup + max(waits.slc + 1, waits.queue) + terms.write,
+               settled + waits.buffer + PASS)
 
 
 @dataclass(frozen=True)
@@ -333,10 +343,12 @@ SNOOP_WRITE = 5
 VICTIM_ACCEPT = 1
 PASS = 2
 # Turn cycles on the critical path of one chain entry (buffer read, lookup,
-# DRAM address, victim read and SLC write, and the victim read it may wait
-# for before release) and of a back-invalidation with the lookup it sends back
+# DRAM address or else round issue and report, victim read and SLC write,
+# and the victim read it may wait for before release) and of a
+# back-invalidation (round, report, lookup, write) with the lookup it sends
+# back
 ENTRY_TURNS = 1 + 1 + DRAM_GRANT + 2 + 1
-BACK_INVAL_TURNS = 3 + 1
+BACK_INVAL_TURNS = 4 + 1
 VICTIM_CLAIM = 2
 
 
@@ -377,6 +389,7 @@ class Cost:
     slc: int = 0
     read: int = 0
     write: int = 0
+    report: int = 0
 
     def __add__(self, other):
         return Cost(*(a + b for a, b in zip(self.fields(), other.fields())))
@@ -385,7 +398,7 @@ class Cost:
         return Cost(*(a * count for a in self.fields()))
 
     def fields(self):
-        return (self.buffer, self.lookup, self.round, self.slc, self.read, self.write)
+        return (self.buffer, self.lookup, self.round, self.slc, self.read, self.write, self.report)
 
     @property
     def total(self):
@@ -396,26 +409,29 @@ class Cost:
         for the SLC data port, whose victim reads count too."""
         run = terms.urgent_run
         return (self.buffer // run + self.lookup // run + self.round // run
-                + (self.read // DRAM_GRANT) // run * DRAM_GRANT + self.write // run)
+                + (self.read // DRAM_GRANT) // run * DRAM_GRANT + self.write // run + self.report // run)
 
 
 def off_chain_cost(build=HN):
     """Every use of an older transaction that is not on our chain, with the
-    pass of its line to the entry behind it on the port buffer bus."""
+    pass of its line to the entry behind it on the port buffer bus and the
+    report of every round."""
     uses = transaction_uses(build)
-    return Cost(uses.buffer + 1, uses.lookup, uses.round, uses.slc, DRAM_GRANT * uses.address, uses.queue)
+    return Cost(uses.buffer + 1, uses.lookup, uses.round, uses.slc, DRAM_GRANT * uses.address, uses.queue,
+                uses.round if build.cluster_entries else 0)
 
 
 def on_chain_cost(build=HN):
     """Uses of a chain predecessor outside its hold: its SLC write after the
-    hand-over, and the back-invalidations it starts or gives its key to."""
+    hand-over, and the back-invalidations it starts or gives its key to,
+    with the pass of the second and the report of both rounds."""
     if not build.cluster_entries:
         return Cost(slc=1)
-    return Cost(lookup=2, round=2, slc=1 + 2 + 2, write=2)
+    return Cost(buffer=1, lookup=2, round=2, slc=1 + 2 + 2, write=2, report=2)
 
 
 def own_back_inval_cost(build=HN):
-    return Cost(lookup=1, round=1, slc=1, write=1) if build.cluster_entries else Cost()
+    return Cost(lookup=1, round=1, slc=1, write=1, report=1) if build.cluster_entries else Cost()
 
 
 @dataclass(frozen=True)
@@ -428,20 +444,23 @@ class Seen:
     older: int = 0
 
 
-def transaction_bound(requester, urgent, seen, regions, build=HN, terms=TERMS, write_data=True, tc_entries=None,
-                      back_inval_passes=False):
+def line_reads(seen):
+    """n: the first read of the chain, and one more behind each dropper that
+    has a reader behind it (a peer that drops nothing, or ourselves). A
+    back-invalidation passes the line it took or its round data."""
+    return min(1 + seen.dropping, seen.peers - seen.dropping + 1)
+
+
+def transaction_bound(requester, urgent, seen, regions, build=HN, terms=TERMS, write_data=True, tc_entries=None):
     """Bound from the first cycle of the admitting slot to the last response
-    beat, for the chain seen, as the whole-transaction check asserts it.
-    back_inval_passes gives the figure for a back-invalidation that passes
-    the line it holds, which the design does not do yet."""
+    beat, for the chain seen, as the whole-transaction check asserts it."""
     longest = longest_channel(urgent, regions, build, terms, tc_entries)
     own = chain_terms(channel_wait(urgent, requester, regions, build, terms, tc_entries), terms)
     peer = chain_terms(longest, terms)
     engine = chain_terms(channel_wait(urgent, build.maintenance, regions, build, terms, tc_entries), terms)
     chain = seen.peers + seen.engine
     off_chain = max(seen.older - chain, 0)
-    separators = seen.dropping + (0 if back_inval_passes else int(seen.back_inval))
-    reads = min(1 + separators, seen.peers - seen.dropping + 1)
+    reads = line_reads(seen)
     base = (terms.admission + seen.peers * peer.hold + seen.engine * engine.maintenance_hold + reads * own.dram
             + (chain + 1 + int(seen.back_inval)) * VICTIM_CLAIM)
     if seen.back_inval:
@@ -494,20 +513,17 @@ def worst_seen(requester, region, regions, build=HN, tc_entries=None):
 
 
 def line_terms(requester, region, regions, wait, build=HN, terms=TERMS, write_data=True, write_queue=False,
-               tc_entries=None, back_inval_passes=False):
+               tc_entries=None):
     """Terms of L(r) for a transaction on a line of region: the slot wait and
     the worst whole-transaction bound over the chains it can find."""
     urgent = bool(region.time_critical)
     best = None
     for seen in worst_seen(requester, region, regions, build, tc_entries):
-        figure = transaction_bound(requester, urgent, seen, regions, build, terms, write_data, tc_entries,
-                                   back_inval_passes)
+        figure = transaction_bound(requester, urgent, seen, regions, build, terms, write_data, tc_entries)
         if best is None or figure > best[0]:
             best = (figure, seen)
     figure, seen = best
-    separators = seen.dropping + (0 if back_inval_passes else int(seen.back_inval))
-    reads = min(1 + separators, seen.peers - seen.dropping + 1)
-    return LineBound(wait, seen, reads, figure, terms.write_queue_wait if write_queue else 0)
+    return LineBound(wait, seen, line_reads(seen), figure, terms.write_queue_wait if write_queue else 0)
 
 
 @dataclass(frozen=True)
