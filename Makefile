@@ -41,6 +41,7 @@ SRAM_MODELS    := $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral_bm_
 MODELS       := $(wildcard model/*.m)
 MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
 MODEL_LIMIT  := 300
+MODEL_THREADS ?= 2
 
 .PHONY: all lint lint-common elab elab-common elab-check-models test model tool-versions mutants
 all: lint elab test
@@ -164,7 +165,7 @@ model:
 	for source in $(MODELS); do \
 	  name=$$(basename $$source .m); out=$(BUILD_DIR)/model/$$name; \
 	  echo "model $$name: log in $$out.log"; \
-	  if ! rumur --output $$out.c $$source || ! gcc $(MODEL_CFLAGS) -o $$out $$out.c -lpthread; then \
+	  if ! rumur --threads $(MODEL_THREADS) --output $$out.c $$source || ! gcc $(MODEL_CFLAGS) -o $$out $$out.c -lpthread; then \
 	    echo "ERROR: model $$name does not build"; failed=1; continue; \
 	  fi; \
 	  start=$$SECONDS; status=0; \
