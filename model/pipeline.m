@@ -1,5 +1,11 @@
 -- Slope-HN tracker and lookup pipeline, cycle by cycle: one filter set and one SLC set
 
+const
+  -- Cycles without an admission after each admission. The scheduler admits
+  -- one transaction per 8-cycle slot, so any value up to 7 keeps every
+  -- timing the design can produce, and 1 keeps the run inside five minutes.
+  ADMIT_GAP: 1;
+
 type
   Entry: scalarset(3);
   Line: scalarset(3);
@@ -7,7 +13,7 @@ type
   Way: 0..1;
 
   Op: enum { ReadShared, WriteBack };
-  Phase: enum { Free, Wait, Ready, Pipe, Hold, Retire };
+  Phase: enum { Free, Wait, Ready, Pipe, Hold, Write, Retire };
   BiPhase: enum { NoBi, BiWait, BiRun };
 
   -- Predecessor in a line chain: an entry's own line work or its back-invalidation
@@ -38,12 +44,19 @@ type
     view: SetView;
   end;
 
+  -- A line value held by an item, and whether it is still the newest
+  Value: record
+    valid: boolean;
+    fresh: boolean;
+  end;
+
   TrackerEntry: record
     phase: Phase;
     line: Line;
     op: Op;
     requester: Cluster;
     pred: Link;
+    data: Value;
     slc_way: Way;
     met_bi: boolean;
     bi: BiPhase;
@@ -51,6 +64,7 @@ type
     bi_targets: array [Cluster] of boolean;
     bi_pred: Link;
     bi_way: Way;
+    bi_data: Value;
   end;
 
   Admission: record
@@ -76,16 +90,37 @@ var
   stage1: Stage;
   stage2: Stage;
   holder: array [Line] of array [Cluster] of boolean;
+  -- The SLC or DRAM holds the newest value of the line
+  current: array [Line] of boolean;
 
   -- Inputs of the current cycle, cleared before the cycle ends
   admit: Admission;
   finish: Completion;
+  written: Completion;
+  since_admit: 0..ADMIT_GAP;
 
 -- Tracker queries
 
 function OwnLive(e: Entry): boolean;
 begin
   return tracker[e].phase != Free & tracker[e].phase != Retire;
+end;
+
+-- Still on its chain but done with the line, waiting for its SLC write
+function Writing(e: Entry): boolean;
+begin
+  return tracker[e].phase = Write;
+end;
+
+-- An older entry on the line still owes its SLC write
+function WriteOwed(e: Entry; l: Line): boolean;
+begin
+  for f: Entry do
+    if Writing(f) & tracker[f].line = l & older[f][e] then
+      return true;
+    end;
+  end;
+  return false;
 end;
 
 function BiLive(e: Entry): boolean;
@@ -96,6 +131,20 @@ end;
 function Passed(e: Entry): boolean;
 begin
   return tracker[e].phase = Hold;
+end;
+
+-- A write makes every other value of its line stale
+procedure Supersede(l: Line);
+begin
+  current[l] := false;
+  for f: Entry do
+    if OwnLive(f) & tracker[f].line = l & tracker[f].data.valid then
+      tracker[f].data.fresh := false;
+    end;
+    if BiLive(f) & tracker[f].bi_line = l & tracker[f].bi_data.valid then
+      tracker[f].bi_data.fresh := false;
+    end;
+  end;
 end;
 
 function Points(p: Link; e: Entry; bi: boolean): boolean;
@@ -193,6 +242,8 @@ begin
   undefine tracker[e];
   tracker[e].phase := Free;
   tracker[e].bi := NoBi;
+  tracker[e].data.valid := false;
+  tracker[e].bi_data.valid := false;
   for f: Entry do
     older[e][f] := false;
     older[f][e] := false;
@@ -211,6 +262,8 @@ begin
   admit.valid := false;
   undefine finish;
   finish.valid := false;
+  undefine written;
+  written.valid := false;
 end;
 
 -- One clock cycle. Every decision below is taken from the registers as they
@@ -269,7 +322,7 @@ begin
       error "lookup of an entry that still waits";
     end;
     for f: Entry do
-      if f != e2 & OwnLive(f) & tracker[f].line = l then
+      if f != e2 & OwnLive(f) & !Writing(f) & tracker[f].line = l then
         if Passed(f) then
           error "two entries on one line past lookup";
         elsif older[f][e2] then
@@ -402,7 +455,7 @@ begin
       -- The entry that follows on the victim line has not passed lookup and
       -- is sent back to wait behind the back-invalidation.
       for f: Entry do
-        if OwnLive(f) & !Passed(f) & tracker[f].line = victim then
+        if OwnLive(f) & !Passed(f) & !Writing(f) & tracker[f].line = victim then
           if isundefined(passed) then
             if isundefined(tracker[f].pred.entry) then
               relink_valid := true;
@@ -441,8 +494,8 @@ begin
   undefine tail;
   if admit.valid then
     for f: Entry do
-      if OwnLive(f) & tracker[f].line = admit.line & !HasSuccessor(f, false)
-         & !Finishing(f, false) then
+      if OwnLive(f) & !Writing(f) & tracker[f].line = admit.line
+         & !HasSuccessor(f, false) & !Finishing(f, false) then
         tail.entry := f;
         tail.bi := false;
       end;
@@ -483,9 +536,42 @@ begin
     end;
   end;
 
-  -- End of cycle: completions
+  -- End of cycle: completions. A finishing item passes the line it holds to
+  -- the items it releases, and an item that gets nothing keeps its own.
   if finish.valid then
     alias t: tracker[finish.entry] do
+    if !finish.bi & t.op = ReadShared then
+      if t.data.valid then
+        if !t.data.fresh then
+          error "an entry answered with a stale passed line";
+        end;
+      else
+        if !current[t.line] then
+          error "an entry read a stale line from the SLC or DRAM";
+        end;
+        t.data.valid := true;
+        t.data.fresh := true;
+      end;
+    end;
+    for f: Entry do
+      if finish.bi then
+        if t.bi_data.valid then
+          if release_own[f] then
+            tracker[f].data := t.bi_data;
+          end;
+          if release_bi[f] then
+            tracker[f].bi_data := t.bi_data;
+          end;
+        end;
+      elsif t.data.valid then
+        if release_own[f] then
+          tracker[f].data := t.data;
+        end;
+        if release_bi[f] then
+          tracker[f].bi_data := t.data;
+        end;
+      end;
+    end;
     if finish.bi then
       if !isundefined(t.bi_way) then
         if !(slc[t.bi_way].valid & slc[t.bi_way].line = t.bi_line) then
@@ -502,18 +588,33 @@ begin
       undefine t.bi_targets;
       undefine t.bi_pred;
       undefine t.bi_way;
+      undefine t.bi_data;
+      t.bi_data.valid := false;
+    elsif t.op = WriteBack then
+      t.phase := Write;
     else
-      if !isundefined(t.slc_way) then
-        if !(slc[t.slc_way].valid & slc[t.slc_way].line = t.line) then
-          error "entry data would land in another line's way";
-        end;
-      end;
-      if t.op = ReadShared then
-        holder[t.line][t.requester] := true;
-      end;
+      holder[t.line][t.requester] := true;
       t.phase := Retire;
       undefine t.slc_way;
+      undefine t.data;
+      t.data.valid := false;
     end;
+    end;
+  end;
+
+  -- A write-back's SLC write lands after its hand-over, in chain order
+  if written.valid then
+    alias t: tracker[written.entry] do
+    if !isundefined(t.slc_way) then
+      if !(slc[t.slc_way].valid & slc[t.slc_way].line = t.line) then
+        error "entry data would land in another line's way";
+      end;
+    end;
+    current[t.line] := t.data.fresh;
+    t.phase := Retire;
+    undefine t.slc_way;
+    undefine t.data;
+    t.data.valid := false;
     end;
   end;
 
@@ -535,6 +636,10 @@ begin
     tracker[n].op := admit.op;
     tracker[n].requester := admit.requester;
     tracker[n].bi := NoBi;
+    undefine tracker[n].data;
+    tracker[n].data.valid := false;
+    undefine tracker[n].bi_data;
+    tracker[n].bi_data.valid := false;
     if isundefined(tail.entry) then
       tracker[n].phase := Ready;
       tracker[n].met_bi := false;
@@ -565,6 +670,11 @@ begin
   if stage2.valid then
     alias t: tracker[e2] do
     t.phase := Hold;
+    if t.op = WriteBack then
+      Supersede(t.line);
+      t.data.valid := true;
+      t.data.fresh := true;
+    end;
     if !isundefined(slc_way) then
       t.slc_way := slc_way;
     end;
@@ -641,6 +751,12 @@ begin
     ClearStage(stage0);
   end;
 
+  if admit.valid then
+    since_admit := 0;
+  elsif since_admit < ADMIT_GAP then
+    since_admit := since_admit + 1;
+  end;
+
   -- Retire entries that are done with their line and their back-invalidation
   for f: Entry do
     if tracker[f].phase = Retire & tracker[f].bi = NoBi then
@@ -672,7 +788,9 @@ begin
     for d: Cluster do
       holder[l][d] := false;
     end;
+    current[l] := true;
   end;
+  since_admit := ADMIT_GAP;
   ClearInputs();
 end;
 
@@ -680,7 +798,7 @@ end;
 
 function CanAdmit(n: Entry; l: Line; op: Op; r: Cluster): boolean;
 begin
-  if tracker[n].phase != Free then
+  if tracker[n].phase != Free | since_admit < ADMIT_GAP then
     return false;
   end;
   for f: Entry do
@@ -699,7 +817,13 @@ begin
   if bi then
     return tracker[e].phase != Free & tracker[e].bi = BiRun;
   end;
-  return tracker[e].phase = Hold;
+  if tracker[e].phase != Hold then
+    return false;
+  end;
+
+  -- A read with no passed line reads the SLC only after the owed writes
+  return tracker[e].op = WriteBack | tracker[e].data.valid
+         | !WriteOwed(e, tracker[e].line);
 end;
 
 rule "idle cycle"
@@ -719,6 +843,17 @@ ruleset n: Entry; l: Line; op: Op; r: Cluster do
     admit.line := l;
     admit.op := op;
     admit.requester := r;
+    Cycle();
+  end;
+end;
+
+ruleset e: Entry do
+  rule "SLC write done"
+    Writing(e) & !WriteOwed(e, tracker[e].line)
+  ==>
+  begin
+    written.valid := true;
+    written.entry := e;
     Cycle();
   end;
 end;
@@ -846,3 +981,18 @@ cover "lookup finds no SLC way to fill"
 
 cover "three lookups in flight"
   stage0.valid & stage1.valid & stage2.valid;
+
+cover "lookup of an entry that holds a passed line"
+  stage2.valid & tracker[stage2.entry].data.valid;
+
+cover "back-invalidation took the line of the entry ahead"
+  exists e: Entry do BiLive(e) & tracker[e].bi_data.valid end;
+
+cover "entry sent back behind a back-invalidation keeps its line"
+  exists e: Entry do tracker[e].phase = Wait & tracker[e].pred.bi & tracker[e].data.valid end;
+
+cover "read waits for an owed SLC write"
+  exists e: Entry do
+    tracker[e].phase = Hold & tracker[e].op = ReadShared & !tracker[e].data.valid
+    & WriteOwed(e, tracker[e].line)
+  end;
