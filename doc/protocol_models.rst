@@ -10,38 +10,94 @@ later. Both check ownership, data, order and progress. Every counterexample
 they produced while we built them is listed below with the rule we adopted
 and the directed test it becomes.
 
-``make model`` runs both. It turns each model into C with rumur (the Debian
-package ``rumur``), compiles it with ``gcc -O2 -mcx16`` and runs the
-checker with a limit of five minutes. The checker runs one thread per
-hardware thread and exits with 1 on any error, including a ``cover`` that
-is never reached.
+Both models follow the chain rules of the built design. An entry looks up
+after the entry ahead of it has handed the line over, which happens when the
+last response beat has left and the CompAck is in. At the hand-over the
+entry passes the newest value of the line it holds to the entry behind, and
+that entry reads neither the SLC nor DRAM for the line. Any data that its
+own snoop round returns replaces the passed line.
 
-.. list-table:: Results of ``make model``
+``make model`` runs both. It turns each model into C with rumur (the Debian
+package ``rumur``) for ``MODEL_THREADS`` threads (2 unless set), compiles it
+with ``gcc -O2 -mcx16`` and runs the checker with a limit of five minutes.
+The checker exits with 1 on any error, including a ``cover`` that is never
+reached.
+
+.. list-table:: Results on 2 threads of the shared 8-core machine
    :header-rows: 1
 
    * - Model
-     - Size
+     - Configuration
+     - Run
      - States
      - Rules fired
-     - Time, 8 cores
-     - CPU time
+     - Time
+     - Result
    * - ``protocol.m``
-     - 3 clusters, 2 lines, 1 filter entry, 2 requests in flight
-     - 4,528,996
-     - 24,418,955
-     - not measured (44 min on 2 threads of a busy machine)
-     - 10 min
+     - 3 clusters, 2 lines, 1 filter entry, 2 requests in flight, every request
+     - 1
+     - more than 2,030,000
+     - more than 4,115,000
+     - stopped, last report at 429 s
+     - no error, not finished
+   * - ``protocol.m``
+     - as above, without WriteCleanFull and CleanShared
+     - 1
+     - more than 3,630,000
+     - more than 8,800,000
+     - stopped, last report at 358 s
+     - no error, not finished
+   * - ``protocol.m``
+     - as above, also without MakeUnique
+     - 1
+     - more than 3,260,000
+     - more than 8,490,000
+     - stopped, last report at 275 s
+     - no error, not finished
+   * - ``protocol.m``
+     - as above, also without Evict (``make model``)
+     - 1
+     - more than 2,040,000
+     - more than 5,000,000
+     - stopped by a 900 s limit, last report at 832 s
+     - no error, not finished
    * - ``pipeline.m``
-     - 3 tracker entries, 3 lines, 2 clusters, 2 filter ways, 2 SLC ways
-     - 875,815
-     - 2,810,918
-     - 21 s
-     - 2.8 min
+     - 3 tracker entries, 3 lines, 2 clusters, 2 filter ways, 2 SLC ways, admission in any cycle
+     - 1
+     - more than 820,000
+     - more than 1,135,000
+     - stopped, last report at 260 s
+     - no error, not finished
+   * - ``pipeline.m``
+     - as above, admission at most every second cycle (``make model``)
+     - 1
+     - 3,063,512
+     - 10,258,850
+     - 302 s
+     - no error, every cover met, over the limit
+   * - ``pipeline.m``
+     - as above, admission at most every third cycle
+     - 1
+     - more than 1,230,000
+     - more than 1,804,000
+     - stopped, last report at 581 s
+     - no error, not finished
 
-The times were taken on the 8-core development machine with light load
-from other jobs. On a 2-core machine ``protocol.m`` takes about 4 minutes
-(237 s when built for two threads), which leaves little margin, so any
-growth of that model has to be paid for by a cut elsewhere.
+The machine is shared, and its load average moved between about 7 and 30
+during these runs, so the same run can take twice as long from one hour to
+the next. The times above are therefore only a guide to the margin.
+
+``make model`` does not pass today. ``pipeline.m`` finished once, 2 s over
+the limit, and has not yet been run a second time in the configuration of
+``make model``. No configuration of ``protocol.m`` with line passing that
+we tried has finished within the limit on 2 threads. Every one was still
+growing when it was stopped, and the smallest, with only ReadShared,
+ReadUnique, CleanUnique and WriteBackFull left as requests, had explored
+more than 2 million states in 15 minutes. At the rate of about 2,300 to 10,000 states
+a second that 2 threads reached here, a run inside five minutes holds at
+most about 0.7 to 3 million states. The next cut would be one request in
+flight beside a back-invalidation, which loses the two-request races that
+most of the counterexamples below need, so we have not taken it.
 
 Message model
 -------------
@@ -81,6 +137,31 @@ violation shows up as a cleared flag where the checks below look. Idle
 fields are undefined, so that states which differ only in them are one
 state.
 
+Line passing works as in the design. When an entry finishes, it offers the
+line it holds to the first entry on the chain, which keeps it until its
+lookup. A read holds the line it answered with, a write-back that writes
+holds the line it wrote, and CleanUnique and the back-invalidation hold the
+dirty line their round brought. Otherwise an entry offers the line it was
+passed, or nothing. An entry that is offered nothing keeps what it already
+has. That case arises when a back-invalidation is placed ahead of an entry
+that has been handed a line but has not yet looked up. The back-invalidation
+then took no line, and the entry keeps the one it was handed. A
+back-invalidation placed behind an active entry takes the line from it at
+its hand-over, like any other entry.
+
+A write-back that is admitted and then crossed by an invalidating snoop
+(for example the back-invalidation placed ahead of it) writes nothing, as
+in the design. It still updates the filter, and it passes on the line it
+was handed. A write-back that is crossed while it still waits in its port
+is superseded as before.
+
+For example, cluster 0 holds L0 UD and a read of L1 by cluster 1 evicts
+L0, while cluster 0's WriteBackFull of L0 is already on the chain. The
+back-invalidation goes ahead of it and its SnpCleanInvalid meets the
+buffered line, which the port returns as dirty data. The back-invalidation
+writes that line to memory and passes it to the write-back, which writes
+nothing and hands the same line on to whatever comes next.
+
 The model checks in every state that
 
 * a UD, UC or UCE copy is the only copy, and at most one copy is dirty;
@@ -96,11 +177,17 @@ The model checks in every state that
 Any message that its receiver does not expect in its state is an error,
 for example a dataless unique grant to a cluster in I or a snoop that
 overtakes a grant. The checker also reports a deadlock, a state from which
-every rule leads back to the same state. Nine ``cover`` properties make sure the
-run reaches the races this model is for, among them a write-back
+every rule leads back to the same state. The ``cover`` properties make
+sure the run reaches the races this model is for, among them a write-back
 superseded by SnpUnique or SnpCleanInvalid, an invalidating snoop that
-meets an admitted write-back, a SnpShared that meets a live write-back, a snoop response held for write data, and a back-invalidation
-or CleanShared that invalidates a cluster whose CleanUnique is queued.
+meets an admitted write-back, a SnpShared that meets a live write-back, a
+snoop response held for write data, a back-invalidation that invalidates a
+cluster whose CleanUnique is queued, a line handed to a waiting entry, a
+back-invalidation holding the line of the entry ahead, a snoop round open
+beside a passed line, and an admitted write-back crossed by a
+back-invalidation. The two covers of WriteCleanFull and CleanShared are met
+at once when those requests are switched off, so they check nothing in the
+run of ``make model``.
 
 To stay within five minutes, each cluster has at most one request in
 flight and the system at most two. A back-invalidation can still run beside
@@ -111,15 +198,27 @@ in flight, and it passed (227,353 states, 20 s). At two requests in flight
 rumur's liveness proof did not finish in five minutes, so the check above
 that nothing anyone waits for is lost takes its place.
 
-``protocol.m`` leaves out
+Line passing made the state space several times larger, so the run of
+``make model`` also switches off four requests with the constants
+``WRITE_CLEAN``, ``CLEAN_SHARED``, ``MAKE_UNIQUE`` and ``EVICT``. Each can
+be switched back on for a run by hand, which does not finish in five
+minutes on 2 threads (see the table).
 
+``protocol.m`` as ``make model`` runs it leaves out
+
+* WriteCleanFull, CleanShared, MakeUnique and Evict. So the run no longer
+  checks PM-1, PM-4 to PM-6 and PM-8 with line passing, nor what these
+  requests pass on. A silent eviction still leaves stale presence behind;
+* lookups ahead of the hand-over and the repeated lookup after a broken
+  contract, which the built design does not have;
 * a third request in flight, and two requests from one cluster;
 * MakeUnique from SC and CleanShared from I, which the home serves exactly
   as MakeUnique from I with stale presence and CleanShared from SC;
 * ReadUnique from SC, clean to outer cache, clean to physical storage,
   CleanInvalid and MakeInvalid;
 * the AXI ports, non-snoopable accesses and private regions;
-* snoop and CompAck timeouts, error responses and DRAM errors;
+* snoop and CompAck timeouts, error responses and DRAM errors, so a
+  poisoned line passed along a chain is not modelled;
 * the SLC as a level of its own (victims, the victim buffer and the memory
   write queue);
 * the victim rule of the filter (a line with a waiting transaction is never
@@ -156,6 +255,23 @@ its line. A pinned way is never a victim, and a lookup that finds no free
 way does not allocate. An entry holds its line for any number of cycles,
 standing for its snoops, response and CompAck.
 
+The finish of an entry is its hand-over. A ReadShared without a passed line
+reads the SLC or DRAM then, and any item that the finish releases takes the
+line the finishing item holds. A back-invalidation takes the line of the
+entry it waits behind, and an entry sent back behind a back-invalidation
+keeps the line it was handed. A WriteBack gets the newest value of its line
+at its lookup, which makes every other value of the line stale, and it
+hands the line over before its SLC write lands. It then stays live, with
+its way pinned, until the write is done. Such writes land in admission
+order, and a ReadShared without a passed line waits for every older owed
+write of its line before it reads. In the model the admission compare does
+not match an entry that only owes its SLC write, so a later entry on the
+line is released at once and reads after the write.
+
+The scheduler admits one transaction per 8-cycle slot. The model admits
+one every second cycle at most (``ADMIT_GAP`` is 1), which still covers
+every timing of the design and keeps the run inside five minutes.
+
 The model checks that
 
 * at stage 2 the forwarded set equals the array, so no lookup acts on an
@@ -171,15 +287,21 @@ The model checks that
 * a victim way always exists, and no transaction meets two
   back-invalidations;
 * every waiting entry hangs from a live item on its line whose chain ends
-  in an item that can move, so nothing waits for ever.
+  in an item that can move, so nothing waits for ever;
+* a ReadShared answers with a passed line only if it is still the newest,
+  and reads the SLC or DRAM only when they hold the newest value.
 
 A liveness property ("every entry retires") also passes, in 2.5 minutes,
-so it is run by hand and not by ``make model``. Seven ``cover`` properties
-confirm that the run reaches the cases this model is for, among them a
-back-invalidation waiting behind an entry, an older entry sent back behind
-one, a victim chosen around a line with a waiting entry, an SLC way pinned
-for a back-invalidation, a lookup with no SLC way to fill, and three
-lookups in the pipeline at once.
+so it is run by hand and not by ``make model``. That figure is from the model
+before line passing, and the liveness property has not been run on the
+current one. Eleven ``cover`` properties confirm that the run reaches the
+cases this model is for, among them a back-invalidation waiting behind an
+entry, an older entry sent back behind one, a victim chosen around a line
+with a waiting entry, an SLC way pinned for a back-invalidation, a lookup
+with no SLC way to fill, three lookups in the pipeline at once, a lookup
+of an entry that holds a passed line, a back-invalidation that took the
+line of the entry ahead, an entry sent back behind a back-invalidation
+that keeps its line, and a read that waits for an owed SLC write.
 
 ``pipeline.m`` leaves out
 
@@ -190,17 +312,17 @@ lookups in the pipeline at once.
   are symmetric, so any line can still be the victim;
 * more sets and banks, locked ways and region masks, and the victim buffer;
 * errors, timeouts and maintenance;
-* more than one completion in a cycle.
-
-It admits a request in any cycle, while the scheduler admits one every 8
-cycles, so it tries more timings than the design can produce.
+* more than one completion in a cycle;
+* snooped data. A back-invalidation round brings no data here, and its SLC
+  write of dirty data is left to ``protocol.m``;
+* the DRAM read issued at lookup. The model reads at the hand-over instead.
 
 Rules the models settle
 -----------------------
 
 The models pass with the rules below built in, and the RTL must follow
-them. Rules 1 to 12 come from ``protocol.m`` and rules 13 to 20 from
-``pipeline.m``. The Interface document carries the ones visible at the
+them. Rules 1 to 12 come from ``protocol.m``, rules 13 to 20 from
+``pipeline.m``, and rules 21 to 24 on line passing from both. The Interface document carries the ones visible at the
 ports.
 
 Cluster protocol:
@@ -270,12 +392,37 @@ Tracker and lookup pipeline:
 20. Released entries enter stage 0 one per cycle, oldest first. Any order
     that cannot starve an entry would pass as well.
 
+Line passing:
+
+21. At the hand-over an entry offers the newest line it holds to the entry
+    behind, which uses it only when its own round brings no data. An entry
+    that is offered nothing keeps the line it was handed earlier, which
+    happens when a back-invalidation that took no line is placed ahead of
+    it before its lookup.
+22. A back-invalidation placed behind an entry that has passed lookup takes
+    that entry's line at its hand-over. Its round data replaces the line,
+    and it passes the result to the first entry behind it.
+23. An admitted write-back that an invalidating snoop has crossed writes
+    nothing. It passes on the line it was handed, which is at least as new
+    as its buffered copy.
+24. SLC writes owed after a hand-over land in admission order, and an entry
+    with no passed line reads the SLC only after every older owed write of
+    its line has landed.
+
 Snoop timeouts are not modelled. Their rules are in the Interface
 document, section "Snoop timeout", and the tests of DR-8 and RV-5 cover
 them.
 
 Counterexamples
 ---------------
+
+The runs with line passing in the table found no counterexample. PM-10
+and LP-6 below come from runs with rule 23 or rule 24 undone, which show
+that the new data checks can fail. The other cases come from the models
+before line passing. No run of
+``protocol.m`` with line passing has finished, so its state space has not
+been covered completely in any configuration, and a counterexample may
+still lie in the part it did not reach.
 
 Each counterexample below is what rumur reported, shortened to the steps
 that matter, and each one was reproduced at the end against the final
@@ -409,6 +556,18 @@ but they cannot tell which trial met the cycle exactly.
        a CleanInvalid of a third cluster is admitted between the ReadUnique
        and the write-back and writes the reader's v2. Expected: a later
        read returns v2, not the write-back's v1.
+   * - PM-10
+     - Cluster 1 holds L1 UD (v1) and sends WriteBackFull, which is admitted
+       behind cluster 2's ReadUnique of L1. The SnpUnique crosses the
+       buffered line, and cluster 2 gets v1 as UD and stores v2. Cluster
+       0's ReadShared of L0 then evicts L1, and the back-invalidation goes
+       ahead of the waiting write-back and writes v2 to memory. If the
+       crossed write-back then writes its buffered v1, v2 is lost ("the
+       latest data is lost", 105,252 states, 1 thread).
+     - 23
+     - Not written yet. It is ``test_crossing_admitted_writeback`` with a
+       back-invalidation of L in place of the CleanInvalid. Expected: a
+       later read returns v2.
 
 .. list-table:: Pipeline model
    :header-rows: 1
@@ -485,3 +644,14 @@ but they cannot tell which trial met the cycle exactly.
      - ``test_lp5_admit_in_eviction_cycle``. As LP-4, with R sent 2 to 8
        cycles later, so that its admission falls near X's lookup, in 39
        trials. Expected as for LP-4.
+   * - LP-6
+     - Cluster 1 reads L1 and then writes it back. In the cycle the
+       write-back hands L1 over, and before its SLC write lands, cluster 0's
+       ReadShared of L1 is admitted. The compare does not match the
+       finishing write-back (rule 15), so the read is released at once with
+       no passed line, and without rule 24 it reads the SLC before the owed
+       write ("an entry read a stale line from the SLC or DRAM", 137,022
+       states, 1 thread).
+     - 24
+     - Not written yet. It is LP-2 with a WriteBackFull in place of the
+       first read, and the reader must get the written line.
