@@ -3,7 +3,7 @@
 const
   -- Cycles without an admission after each admission. The scheduler admits
   -- one transaction per 8-cycle slot, so any value up to 7 keeps every
-  -- timing the design can produce, and 1 keeps the run inside five minutes.
+  -- timing the design can produce. We run 1, the cheapest value we found.
   ADMIT_GAP: 1;
 
 type

@@ -3,8 +3,8 @@
 const
   REQUESTS: 2;
   -- WriteCleanFull, CleanShared, MakeUnique and Evict are left out of the
-  -- run that make model does, to keep it inside five minutes. Set these to
-  -- true for the full set of requests.
+  -- run that make model does, to shrink it. Set these to true for the full
+  -- set of requests.
   WRITE_CLEAN: false;
   CLEAN_SHARED: false;
   MAKE_UNIQUE: false;
