@@ -61,6 +61,13 @@ reached.
      - more than 5,000,000
      - stopped by a 900 s limit, last report at 832 s
      - no error, not finished
+   * - ``protocol.m``
+     - the same, by ``make model``
+     - 2
+     - more than 2,450,000
+     - more than 6,420,000
+     - stopped by the limit, last report at 289 s
+     - no error, not finished
    * - ``pipeline.m``
      - 3 tracker entries, 3 lines, 2 clusters, 2 filter ways, 2 SLC ways, admission in any cycle
      - 1
@@ -76,6 +83,13 @@ reached.
      - 302 s
      - no error, every cover met, over the limit
    * - ``pipeline.m``
+     - the same, by ``make model``
+     - 2
+     - more than 1,230,000
+     - more than 1,800,000
+     - stopped by the limit, last report at 264 s
+     - no error, not finished
+   * - ``pipeline.m``
      - as above, admission at most every third cycle
      - 1
      - more than 1,230,000
@@ -88,12 +102,13 @@ during these runs, so the same run can take twice as long from one hour to
 the next. The times above are therefore only a guide to the margin.
 
 ``make model`` does not pass today. ``pipeline.m`` finished once, 2 s over
-the limit, and has not yet been run a second time in the configuration of
-``make model``. No configuration of ``protocol.m`` with line passing that
+the limit, and its second run, by ``make model`` under a heavier load, was
+stopped by the limit. No configuration of ``protocol.m`` with line passing that
 we tried has finished within the limit on 2 threads. Every one was still
 growing when it was stopped, and the smallest, with only ReadShared,
 ReadUnique, CleanUnique and WriteBackFull left as requests, had explored
-more than 2 million states in 15 minutes. At the rate of about 2,300 to 10,000 states
+more than 2.45 million states when ``make model`` stopped it, and was still
+growing. At the rate of about 2,300 to 10,000 states
 a second that 2 threads reached here, a run inside five minutes holds at
 most about 0.7 to 3 million states. The next cut would be one request in
 flight beside a back-invalidation, which loses the two-request races that
