@@ -109,7 +109,7 @@ Terms
    * - ``I(r)``
      - Interference: the grants that can come ahead of the critical path
        over the whole latency (`Whole-transaction bound`_).
-     - 201 for a cluster in the first case below, 331 at ``TC_ENTRIES`` 2
+     - 187 for a cluster in the first case below, 303 at ``TC_ENTRIES`` 2
 
 The components without any wait are the following.
 
@@ -179,7 +179,7 @@ waits ``W...`` are those of the entry's class from the next sections.
 
 .. code-block:: text
 
-   t  = Wlkp + 3 + max(Wrnd + 32 + Wrep, War + 46, Wslc + 4)
+   t  = Wlkp + 3 + max(Wrnd + 32, War + 46, Wslc + 4)
         + (Wbuf + 1 for a transaction with write data)
    S  = t + 2 + Wch
    H  = max(S + 5,                            response, then CompAck
@@ -188,7 +188,7 @@ waits ``W...`` are those of the entry's class from the next sections.
             t + Wlkp + 4,                     drop of an unused SLC way
             t + Wbuf + 2)                     pass of the line
    Hm = max(S, the last four paths of H), with t and S without write data
-   B  = Wrnd + 32 + Wrep + max(Wlkp + 3 + max(Wslc + 1, Wq) + 5, Wbuf + 2)
+   B  = Wrnd + 32 + max(Wlkp + 3 + max(Wslc + 1, Wq) + 5, Wbuf + 2)
 
 The victim read starts right after the lookup, next to the snoop round and
 the DRAM read, and the fill that overwrites the victim's way waits for it.
@@ -234,7 +234,7 @@ engine operation has ``t`` = 36 and the paths 46, 41, 47, 41 and 38, so
 + 5 = 47.
 
 With every wait counted in its own figure, as the term checks assert them,
-the same paths come to ``S`` = 108 and ``H`` = 155 for an urgent cluster
+the same paths come to ``S`` = 106 and ``H`` = 153 for an urgent cluster
 write-back (the example of `Grants ahead`_).
 
 Arbitration after admission
@@ -248,10 +248,9 @@ every pair, which of the two was admitted first. An admission makes the new
 entry younger than every other entry, so the matrix is always a strict total
 order, and assertions check that in every test.
 
-Eight kinds of resource share one kind of arbiter (``slh_class_arb``): the
-port buffer read, the lookup pipeline, the snoop round issue, the report of
-a finished snoop round, the SLC data port and the port into the memory
-write queue in the tracker, the DRAM read
+Seven kinds of resource share one kind of arbiter (``slh_class_arb``): the
+port buffer read, the lookup pipeline, the snoop round issue, the SLC data
+port and the port into the memory write queue in the tracker, the DRAM read
 address in the memory port, and each requester's response and data channels.
 Every request carries a class and an age. The arbiter grants urgent requests
 first and, within the class, the request with the oldest age, and the lower
@@ -369,9 +368,6 @@ contract holds:
    * - Snoop round issue
      - 1
      - 1
-   * - Snoop round report
-     - 1
-     - 1
    * - SLC data port, besides the victim read
      - 2 (a read and a write)
      - 1
@@ -388,11 +384,10 @@ that back-invalidation's line on the port buffer bus, and at the SLC data
 port up to two own accesses of the entry that started it. So one older
 transaction brings at most ``k`` requests: 1 + 1 = 2 at the port buffer
 read, 1 at the DRAM read address, 3 + 1 + 1 = 5 at the lookup, 3 at the
-round issue, the round report and the write-queue port, and 2 + 1 + 1 + 2 =
-6 at the SLC data port. The pool build has no back-invalidation and no snoop
-engine, so there ``k`` is 1, 3, 1, 2 and 1 at the port buffer read and the
-DRAM read address, the lookup, the round issue, the SLC data port and the
-write-queue port.
+round issue and the write-queue port, and 2 + 1 + 1 + 2 = 6 at the SLC data
+port. The pool build has no back-invalidation, so there ``k`` is 1, 3, 1, 2
+and 1 at the port buffer read and the DRAM read address, the lookup, the
+round issue, the SLC data port and the write-queue port.
 
 An urgent request waits for the requests of at most ``uT - 1`` older
 time-critical transactions, ``n = (uT - 1) * k``, and for the best-effort
@@ -429,10 +424,6 @@ data port, whose victim reads are always urgent.
    * - Snoop round issue ``Wrnd``
      - ``n + b(n)``, ``k`` = 3
      - ``g``, 413
-     - 14
-   * - Snoop round report ``Wrep``
-     - ``n + b(n)``, ``k`` = 3, or 0 in the pool build
-     - ``g``, 413, or 0 in the pool build
      - 14
    * - SLC data port ``Wslc``
      - ``W`` above, ``k`` = 6
@@ -765,10 +756,6 @@ buffer bus to the entry behind it, in grant cycles:
      - 3
      - 2
      - 1
-   * - Snoop round report
-     - 3
-     - 2
-     - 1
    * - SLC data port
      - 6
      - 5
@@ -782,9 +769,9 @@ buffer bus to the entry behind it, in grant cycles:
      - 2
      - 1
    * - Sum
-     - 25
-     - 14
-     - 5
+     - 22
+     - 12
+     - 4
 
 A chain predecessor does its own work inside its hold, which is already
 a term, and hands the line over before our entry starts. It can still
@@ -794,16 +781,15 @@ waiter, with the pass of that one's line and the two SLC accesses of the
 entry that started it. Our own back-invalidation runs beside us with our
 key, so its uses count too. Its pass goes with the key of its oldest waiter,
 which is counted with that transaction if it is older than ours and is
-never ahead of us otherwise. Every round brings its report. In the pool
-build there is no back-invalidation and no report, and an older
-transaction off the chain brings 11 (2, 3, 1, 2, 2 and 1) and a chain
-predecessor 1.
+never ahead of us otherwise. In the pool build there is no
+back-invalidation, and an older transaction off the chain brings 11 (2, 3,
+1, 2, 2 and 1) and a chain predecessor 1.
 
 An urgent transaction counts the older time-critical transactions, at most
 ``uT - 1``, of which those on its chain count as predecessors. With
 ``TC_ENTRIES`` at 1 in the first case below the four older ones (three
-clusters and the engine) can all be on our chain, so they bring 4 x 14 + 5
-= 61 cycles. At 2, four more are off the chain and bring 4 x 25 = 100 more.
+clusters and the engine) can all be on our chain, so they bring 4 x 12 + 4
+= 52 cycles. At 2, four more are off the chain and bring 4 x 22 = 88 more.
 A best-effort transaction counts every older best-effort transaction, at
 most one in each other entry.
 
@@ -815,14 +801,14 @@ because the run of 8 time-critical grants can have come from requests that
 did not hold us up. So every request on the critical path can meet one
 turn, and every 8 grants ahead of it one more. A chain entry has at most
 these requests on its critical path: its port buffer read, its lookup, its
-DRAM read address (2 cycles a grant) or else its round issue and report,
-its victim read and SLC write after settling (or the pass of its line),
-and the victim read of another entry that it can wait for before release.
-That is 7 turn cycles for each entry of the chain and for us, and 5 for a
-back-invalidation ahead (round, report, lookup, write, and the lookup it
-sends back). The 8-in-a-row turns add ``floor(N / 8)`` at each resource,
-where ``N`` counts the grants of the older transactions there. For the
-first case that is 5 x 7 + 5 + 4 = 44 cycles.
+DRAM read address (2 cycles a grant), its victim read and SLC write after
+settling (or the pass of its line), and the victim read of another entry
+that it can wait for before release. That is 7 turn cycles for each entry
+of the chain and for us, and 4 for a back-invalidation ahead (round,
+lookup, write, and the lookup it sends back). The 8-in-a-row turns add
+``floor(N / 8)`` at each resource, where ``N`` counts the grants of the
+older transactions there. For the first case that is 5 x 7 + 4 + 3 = 42
+cycles.
 
 Victim reads
 ~~~~~~~~~~~~
@@ -919,7 +905,7 @@ chain of the example) the bound comes to
 .. code-block:: text
 
    W 63 + A 2 + 3 x H 52 + Hm 47 + B 47 + K 4 + S 46 + 2 x D 16 + V 12
-   + I (61 uses + 44 turns + 83 victim reads + 13 turns among them) = 610
+   + I (52 uses + 42 turns + 81 victim reads + 12 turns among them) = 596
 
 Why each term appears once
 --------------------------
@@ -989,16 +975,16 @@ for comparison.
      - 5
      - 52
      - 46, 47
-     - 201
-     - 610, 611
-     - 155, 145
+     - 187
+     - 596, 597
+     - 153, 131
    * - 2 for every cluster
      - 9
      - 56
      - 50, 51
-     - 331
-     - 756, 757
-     - 247, 228
+     - 303
+     - 728, 729
+     - 247, 200
 
 At 2 the cluster's data channel waits for one more line (``Wch`` = 12, so
 ``H`` and ``S`` grow by 4), and four older time-critical transactions can
@@ -1046,8 +1032,8 @@ ahead among four peers.
      - 51
      - 47
      - 2 x 16
-     - 12 + 201
-     - 611
+     - 12 + 187
+     - 597
    * - AXI port 0 to 2, best-effort shareable region
      - 63
      - 2
@@ -1056,8 +1042,8 @@ ahead among four peers.
      - 51
      - 51
      - 3 x 16
-     - 14 + 3301
-     - 4016
+     - 14 + 2924
+     - 3639
    * - AXI port 3, same region
      - 127
      - 2
@@ -1066,8 +1052,8 @@ ahead among four peers.
      - 51
      - 51
      - 3 x 16
-     - 14 + 3301
-     - 4080
+     - 14 + 2924
+     - 3703
    * - AXI port 0 to 2, private region
      - 63
      - 2
@@ -1076,8 +1062,8 @@ ahead among four peers.
      - 0
      - 51
      - 1 x 16
-     - 4 + 3433
-     - 3655
+     - 4 + 3028
+     - 3250
    * - Maintenance engine, time-critical region
      - 255
      - 2
@@ -1086,8 +1072,8 @@ ahead among four peers.
      - 51
      - 47
      - 3 x 16
-     - 12 + 204
-     - 827
+     - 12 + 191
+     - 814
 
 A predecessor's ``H`` is taken with the longest ``Wch`` of its class over
 the other requesters in the host mask. The best-effort predecessors of an
@@ -1096,8 +1082,8 @@ channel (56 cycles), while the port's own ``S`` uses its own (12). The
 back-invalidation ahead of an AXI port's transaction has the port's class,
 because the port's transaction is its oldest waiter or waits behind an
 older one of the same region. A best-effort transaction counts all 15
-other entries as older, so its ``I(r)`` is 9 x (15 - c) x 25 + 9 x c x 14 +
-9 x 5 + 8 x T for a chain of ``c`` entries with ``T`` turn cycles. In the
+other entries as older, so its ``I(r)`` is 9 x (15 - c) x 22 + 9 x c x 12 +
+9 x 4 + 8 x T for a chain of ``c`` entries with ``T`` turn cycles. In the
 private region there is no chain to take the place of older transactions,
 so ``I(r)`` is larger there than in the shareable one.
 
@@ -1111,8 +1097,8 @@ engine.
 
 The table leaves out ``Wp``. A clean to physical storage, from a cluster or
 from the engine, adds ``Wp`` (`Waits after admission`_) to the bound of its
-own requester: 760 cycles for a cluster (its clean has no write data) and
-977 for the engine. Nobody else waits for the copy or token it queues, because a
+own requester: 746 cycles for a cluster (its clean has no write data) and
+964 for the engine. Nobody else waits for the copy or token it queues, because a
 read of a queued line is answered from the queue. For the engine the
 service term is its own line operation (``Hm``) and no other maintenance
 operation can be ahead of it.
@@ -1133,9 +1119,9 @@ Missed target
 -------------
 
 The requirement for a cluster in the first case is at most 384 cycles, and
-that stays the target. The sound bound is 610 cycles for a read and 611
-with write data, so the target is missed by 226 and 227 cycles. At
-``TC_ENTRIES`` 2 the bound is 756 and 757.
+that stays the target. The sound bound is 596 cycles for a read and 597
+with write data, so the target is missed by 212 and 213 cycles. At
+``TC_ENTRIES`` 2 the bound is 728 and 729.
 
 The chain alone, with no grant ahead of any request, is 409 cycles for a
 read:
@@ -1150,26 +1136,21 @@ victim claims 12 and the lost lookup 4. Each hold also keeps its own lookup
 and its grant cycle (4), because lookups do not run ahead, and the data
 channel wait of its requester (8).
 
-The other 201 cycles are interference:
+The other 187 cycles are interference:
 
-* 96 for victim reads. Every victim read goes first at the SLC data port,
-  and over a latency of 547 cycles from the slot start up to 15 + 68 = 83
+* 93 for victim reads. Every victim read goes first at the SLC data port,
+  and over a latency of 533 cycles from the slot start up to 15 + 66 = 81
   of them can come while our critical path waits there. They also count
   toward the 8 time-critical grants before a best-effort turn, which adds
-  13 turns at that port.
-* 44 for best-effort turns, 40 cycles of turns that can be due at the
-  requests of the critical path and 4 more among the grants of older
+  12 turns at that port.
+* 42 for best-effort turns, 39 cycles of turns that can be due at the
+  requests of the critical path and 3 more among the grants of older
   transactions at the other ports.
-* 61 for the uses of the four older time-critical transactions on the
-  chain outside their holds (4 x 14) and of our own back-invalidation (5).
+* 52 for the uses of the four older time-critical transactions on the
+  chain outside their holds (4 x 12) and of our own back-invalidation (4).
 
-The shared report of finished snoop rounds costs 14 of these cycles: 9
-reports, a turn among them, the turn at the report of the back-invalidation
-ahead, and two victim reads and a turn that the longer latency lets in.
-With a done signal per entry they drop out and
-the bound falls to 596 for a read and 597 with write data, and to 728 and
-729 at ``TC_ENTRIES`` 2. Lookups run ahead would take the lookup out of every hold behind
-the back-invalidation. The victim-read and turn terms count every victim
+Lookups run ahead would take the lookup out of every hold behind the
+back-invalidation. The victim-read and turn terms count every victim
 read in flight and a due turn at every request, which the design allows,
 so cutting them needs a change to the SLC data port order or the turn
 rule, not to the analysis.
@@ -1192,7 +1173,7 @@ measured read becomes eligible behind a
 time-critical read of its own cluster, so the test sets ``TC_ENTRIES`` to 2
 for every cluster and its bound is the one for 2.
 
-The case reaches every chain term. Its bound at ``TC_ENTRIES`` 2 is 756
+The case reaches every chain term. Its bound at ``TC_ENTRIES`` 2 is 728
 cycles (the chain of the first case with one dropper assumed, so two line
 reads), and the test measured 191 (`Measured results`_). The chain ahead is
 admitted during our own slot wait, so ``W`` and the chain overlap. In that
@@ -1203,7 +1184,7 @@ run the last response beats of the chain came 42 cycles apart, against
 AXI port and the engine time critical, so 12 older time-critical
 transactions, and derives its bound on its own from the terms for the chain
 it builds (no dropper, and the back-invalidation passes its line, so one
-line read): 872 cycles. It measured 231, the
+line read): 827 cycles. It measured 231, the
 chain's last response beats again 42 cycles apart, and L was read from DRAM
 once.
 
@@ -1361,14 +1342,14 @@ the cycle the port can take it:
      - B in cycle ``t_w + 3 + (K + 1) * U(r) + T(N) + 2 + K``. The last ``K``
        cycles are the B responses of other bursts that can go first.
 
-For example, AXI port 0 in a private region has ``L`` = 3655 and ``R`` =
-2647, so ``U`` = 6302 with 16-byte beats. A 256-beat INCR read of 16-byte
+For example, AXI port 0 in a private region has ``L`` = 3250 and ``R`` =
+2611, so ``U`` = 5861 with 16-byte beats. A 256-beat INCR read of 16-byte
 beats is 64 pieces. Alone on the port (``K`` = 0) its last line reaches the
-port at most 63 x 6302 + 3655 = 400,681 cycles after its first piece became
+port at most 63 x 5861 + 3250 = 372,493 cycles after its first piece became
 eligible, and with one other burst outstanding (``K`` = 1) at most 2 x 63 x
-6302 + 3655 = 797,707 cycles. A one-line read of another ID that arrives
-behind it sees ``K`` = 1 and ``T(1)`` = 3655, so its last R beat is on the
-pins at most 4 + 2 x 6302 + 3655 + 2 + 15 + 4 = 16,284 cycles after its AR
+5861 + 3250 = 741,736 cycles. A one-line read of another ID that arrives
+behind it sees ``K`` = 1 and ``T(1)`` = 3250, so its last R beat is on the
+pins at most 4 + 2 x 5861 + 3250 + 2 + 15 + 4 = 14,997 cycles after its AR
 handshake, instead of waiting for the 64 pieces.
 
 Measuring at the pins
@@ -1404,8 +1385,8 @@ back-invalidation first waits for the victim line's chain, whose entry
 ahead can be of either class, and runs at either class. So ``R`` is ``H``
 of the entry's class, or ``Wlkp + 3 + H + B`` with the longer ``Wlkp``,
 ``H`` and ``B`` of the two classes for an entry that can start a
-back-invalidation. Under the reset table that is 684 + 3 + 2647 + 2369 =
-5703 cycles for a cluster and 2647 for an AXI port. It is a design figure like
+back-invalidation. Under the reset table that is 684 + 3 + 2611 + 1956 =
+5254 cycles for a cluster and 2611 for an AXI port. It is a design figure like
 the terms above.
 
 Measured results
@@ -1434,51 +1415,51 @@ the requesters of the row (a read can have a bound a few cycles lower).
    * - ``test_latency_worst_case``
      - cluster 0, the directed worst case, at ``TC_ENTRIES`` 2
      - 191
-     - 756
+     - 728
    * - ``test_latency_worst_case_chain``
      - cluster 0, the passing chain, every requester time critical
      - 231
-     - 872
+     - 827
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
      - 243
-     - 717
+     - 702
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
      - 94, 159, 265
-     - 611, 4209 to 4273, 827
+     - 597, 3859 to 3923, 814
    * - ``test_latency_io`` and its two seeds
      - clusters, AXI ports, engine
-     - 112, 127, 183
-     - 1155, 1155 to 1219, 1372
+     - 112, 125, 183
+     - 1132, 1132 to 1196, 1348
    * - ``test_mixed_random`` and its two seeds
      - clusters, AXI ports, engine
-     - 107, 170, 239
-     - 1155, 4245 to 4309, 1372
+     - 111, 170, 239
+     - 1132, 3895 to 3959, 1348
    * - ``test_latency_urgent_io`` and its two seeds
      - clusters, AXI ports, engine
-     - 98, 158, 239
-     - 1005, 1005 to 1069, 1222
+     - 98, 158, 240
+     - 982, 982 to 1046, 1198
    * - ``test_latency_best_effort`` and its two seeds
      - clusters, best-effort AXI ports, engine
      - 135, 162, 265
-     - 611, 3880 to 3944, 827
+     - 597, 3485 to 3549, 814
    * - ``test_latency_stress`` and its three seeds
      - clusters, AXI ports
      - 135, 171
-     - 611, 3787 to 3851
+     - 597, 3400 to 3464
    * - ``test_latency_writeback_storm`` and its two seeds
      - clusters, AXI ports
      - 105, 126
-     - 524, 3787 to 3851
+     - 514, 3400 to 3464
    * - ``test_mem_random`` and its two seeds
      - clusters, AXI ports
      - 119, 167
-     - 1155, 3823 to 3887
+     - 1132, 3436 to 3500
    * - ``test_dr11_table_swap``
      - clusters across the swap
      - 100
-     - 667 for cluster 0, 611 for the others
+     - 653 for cluster 0, 597 for the others
    * - ``test_pool_random`` and its three seeds
      - pool AXI ports 0 to 6, port 7
      - 106, 165
@@ -1487,9 +1468,9 @@ the requesters of the row (a read can have a bound a few cycles lower).
      - maintenance engine, one-line commands other than clean to physical
        storage, from the start write to the done interrupt
      - 275
-     - 827
+     - 814
 
 The largest maximum against its bound is the directed AXI worst case, 243
-cycles against 717, about a third. The term checks and the
-whole-transaction check passed in every test of ``make test``, so no single
+cycles against 702, about a third. The term checks and the
+whole-transaction check passed in every test of the table, so no single
 term and no transaction went over its figure either.

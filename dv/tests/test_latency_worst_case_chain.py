@@ -55,7 +55,7 @@ LOOKUP, SNOOP_ROUND, DRAM_READ, SLC_READ, RESPONSE, COMPACK, WRITE = 3, 32, 46, 
 VICTIM_PATH, ADMISSION, URGENT_RUN, ENTRIES = 6, 2, 8, 16
 LOOKUP_GRANT, DRAM_GRANT, BUFFER_READ, PASS, VICTIM_CLAIM = 1, 2, 1, 2, 2
 # Turn cycles on one chain entry's critical path and on a back-invalidation's
-ENTRY_TURNS, BACK_INVAL_TURNS = 7, 5
+ENTRY_TURNS, BACK_INVAL_TURNS = 7, 4
 
 
 def regions():
@@ -93,10 +93,10 @@ def cluster_read_bound(slot_gap):
     dram = DRAM_GRANT + DRAM_READ - SNOOP_ROUND
     chain = len(PREDECESSORS) + 1
     older = 4 * TC_LIMIT + 4 + 1 - 1
-    # Grant cycles per resource: buffer, lookup, round, SLC, DRAM address, write queue, round report
-    off_chain = (3, 5, 3, 6, 2, 3, 3)
-    on_chain = (1, 2, 2, 5, 0, 2, 2)
-    own_back = (0, 1, 1, 1, 0, 1, 1)
+    # Grant cycles per resource: buffer, lookup, round, SLC, DRAM address, write queue
+    off_chain = (3, 5, 3, 6, 2, 3)
+    on_chain = (1, 2, 2, 5, 0, 2)
+    own_back = (0, 1, 1, 1, 0, 1)
     grants = [(older - chain) * x + chain * y + z for x, y, z in zip(off_chain, on_chain, own_back)]
     # The SLC data port's turns also fall among the victim reads
     fractions = [g // URGENT_RUN for g in grants]
@@ -301,8 +301,8 @@ async def test_latency_worst_case_chain(dut):
     env.log.info(f"  gaps between the chain's last response beats: "
                  f"{[later - earlier for earlier, later in zip(ends, ends[1:])]}, against H = {terms['H']}")
     env.log.info(f"worst case on a passing chain: measured {monitored} cycles (MAX_LATENCY), {latency} from the "
-                 f"second cycle after the slot start, bound {bound} ({terms}), bound of the testbench's own "
-                 f"derivation {shared_bound}, required at most {REQUIRED_BOUND}")
+                 f"second cycle after the slot start, bound {bound} ({terms}) from this test's own derivation, "
+                 f"{shared_bound} from the shared bound table, required at most {REQUIRED_BOUND}")
     if not latency - 2 <= monitored <= latency:
         env.fail(f"MAX_LATENCY[{MEASURED}] is {monitored}, the pins allow {latency - 2} to {latency}")
     if monitored > bound:

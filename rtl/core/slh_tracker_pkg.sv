@@ -109,7 +109,6 @@ package slh_tracker_pkg;
     logic [15:0] slc;
     logic [15:0] read;
     logic [15:0] write;
-    logic [15:0] report;
   } grants_t;
 
   // Requests that one transaction makes at a resource while every contract
@@ -239,7 +238,6 @@ package slh_tracker_pkg;
     int unsigned  lookup_wait;
     int unsigned  dram_wait;
     int unsigned  write_wait;
-    int unsigned  report_wait;
     int unsigned  round_path;
     int unsigned  dram_path;
     int unsigned  slc_path;
@@ -257,10 +255,8 @@ package slh_tracker_pkg;
     dram_wait = DramGrantCycles * (32'(grants.read) + 1);
     write_wait = WriteGrantCycles * 32'(grants.write) + WriteVictimCycles;
 
-    report_wait = 32'(grants.report);
-
     // Settled, then answered
-    round_path = 32'(grants.round) + snoop_round_cycles(snoop_timeout) + report_wait;
+    round_path = 32'(grants.round) + snoop_round_cycles(snoop_timeout);
     dram_path = dram_wait + DramReadCycles;
     slc_path = 32'(grants.slc) + SlcReadCycles;
     settled = lookup_wait + LookupCycles + longer(round_path, longer(dram_path, slc_path));
@@ -289,16 +285,15 @@ package slh_tracker_pkg;
     return terms;
   endfunction
 
-  // Back-invalidation, from its release to the end of its claim. Its round
-  // report waits as long as its issue. Its SLC write can wait one more grant
-  // for its entry's own SLC read, which goes first in the entry's request.
-  // The pass of its line to the entry behind runs beside the lookup.
+  // Back-invalidation, from its release to the end of its claim. Its SLC
+  // write can wait one more grant for its entry's own SLC read, which goes
+  // first in the entry's request. The pass of its line to the entry behind
+  // runs beside the lookup.
   function automatic term_t back_inval_term(logic [7:0] snoop_timeout, int unsigned round,
-                                            int unsigned report, int unsigned entry,
-                                            int unsigned buffer, int unsigned slc,
-                                            int unsigned write);
+                                            int unsigned entry, int unsigned buffer,
+                                            int unsigned slc, int unsigned write);
     int unsigned settled;
-    settled = round + snoop_round_cycles(snoop_timeout) + report;
+    settled = round + snoop_round_cycles(snoop_timeout);
     return term_t'(longer(
         settled + LookupGrantCycles * entry + 1 + LookupCycles +
             longer(slc + 1, WriteGrantCycles * write + WriteVictimCycles) + SnoopWriteCycles,
@@ -312,10 +307,6 @@ package slh_tracker_pkg;
   // the best-effort turns. A best-effort request waits for the uses of every
   // older best-effort transaction (at most one per other entry), with a run
   // of time-critical grants before each, where time-critical work can exist.
-  // The snoop engine reports one finished round per cycle through a class
-  // arbiter, in the class and age of the round's issue. Every round ahead at
-  // the issue can also finish beside ours, so the report waits for as many
-  // grants as the issue did. The pool build has no snoop engine.
   function automatic term_limits_t term_limits(
       build_e build, requester_t requester, logic [7:0] snoop_timeout, logic [7:0] compack_timeout,
       requester_mask_t urgent_hosts, tc_entries_t tc_entries);
@@ -344,11 +335,9 @@ package slh_tracker_pkg;
     grants.slc = 16'(urgent_slc_grants(older * 32'(uses.slc)));
     grants.read = 16'(urgent_grants(older * 32'(uses.read)));
     grants.write = 16'(urgent_grants(older * 32'(uses.write)));
-    grants.report = (build == BuildHn) ? grants.round : '0;
     limits.urgent = class_terms(channel_cycles(channel_entries, own_lines, 1'b1), snoop_timeout,
                                 compack_timeout, grants);
-    limits.urgent_back_inval = back_inval_term(snoop_timeout, 32'(grants.round), 32'(grants.report),
-                                               32'(grants.entry),
+    limits.urgent_back_inval = back_inval_term(snoop_timeout, 32'(grants.round), 32'(grants.entry),
                                                32'(grants.buffer), 32'(grants.slc),
                                                32'(grants.write));
 
@@ -361,11 +350,9 @@ package slh_tracker_pkg;
     grants.slc = 16'(relaxed_grants(older * 32'(uses.slc), 1'b1));
     grants.read = 16'(relaxed_grants(older * 32'(uses.read), any_urgent));
     grants.write = 16'(relaxed_grants(older * 32'(uses.write), any_urgent));
-    grants.report = (build == BuildHn) ? grants.round : '0;
     limits.relaxed = class_terms(channel_cycles(channel_entries, own_lines, 1'b0), snoop_timeout,
                                  compack_timeout, grants);
-    limits.relaxed_back_inval = back_inval_term(snoop_timeout, 32'(grants.round), 32'(grants.report),
-                                               32'(grants.entry),
+    limits.relaxed_back_inval = back_inval_term(snoop_timeout, 32'(grants.round), 32'(grants.entry),
                                                 32'(grants.buffer), 32'(grants.slc),
                                                 32'(grants.write));
     return limits;
@@ -433,7 +420,7 @@ package slh_tracker_pkg;
   // back-invalidation), the uses of a chain predecessor outside its hold
   // (its SLC write after the hand-over and the two back-invalidations, with
   // the pass of the one it gives its key to), and the back-invalidation of
-  // our own entry. Every round brings its report too.
+  // our own entry
   typedef struct packed {
     logic [7:0] buffer;
     logic [7:0] lookup;
@@ -441,7 +428,6 @@ package slh_tracker_pkg;
     logic [7:0] slc;
     logic [7:0] read;
     logic [7:0] write;
-    logic [7:0] report;
   } cost_t;
 
   function automatic cost_t off_chain_cost(build_e build);
@@ -455,7 +441,6 @@ package slh_tracker_pkg;
     cost.slc = uses.slc;
     cost.read = 8'(DramGrantCycles) * uses.read;
     cost.write = uses.write;
-    cost.report = (build == BuildHn) ? uses.round : 8'd0;
     return cost;
   endfunction
 
@@ -469,7 +454,6 @@ package slh_tracker_pkg;
     cost.slc = 8'(1 + back_inval * (2 * BackInvalSlcAccesses + OwnSlcAccesses));
     cost.read = 8'd0;
     cost.write = 8'(2 * back_inval * BackInvalWrites);
-    cost.report = cost.round;
     return cost;
   endfunction
 
@@ -481,14 +465,13 @@ package slh_tracker_pkg;
       cost.round = 8'(BackInvalRounds);
       cost.slc = 8'(BackInvalSlcAccesses);
       cost.write = 8'(BackInvalWrites);
-      cost.report = 8'(BackInvalRounds);
     end
     return cost;
   endfunction
 
   function automatic int unsigned cost_sum(cost_t cost);
     return 32'(cost.buffer) + 32'(cost.lookup) + 32'(cost.round) + 32'(cost.slc) +
-        32'(cost.read) + 32'(cost.write) + 32'(cost.report);
+        32'(cost.read) + 32'(cost.write);
   endfunction
 
   // Best-effort turns that fall among n time-critical grants at each resource
@@ -500,8 +483,7 @@ package slh_tracker_pkg;
             (32'(cost.lookup) >> BestEffortTurnShift) +
             (32'(cost.round) >> BestEffortTurnShift) +
             ((32'(cost.read) / DramGrantCycles) >> BestEffortTurnShift) * DramGrantCycles +
-            (32'(cost.write) >> BestEffortTurnShift) +
-            (32'(cost.report) >> BestEffortTurnShift));
+            (32'(cost.write) >> BestEffortTurnShift));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -513,7 +495,6 @@ package slh_tracker_pkg;
     scaled.slc = 8'(32'(cost.slc) * count);
     scaled.read = 8'(32'(cost.read) * count);
     scaled.write = 8'(32'(cost.write) * count);
-    scaled.report = 8'(32'(cost.report) * count);
     return scaled;
   endfunction
 
@@ -525,19 +506,17 @@ package slh_tracker_pkg;
     sum.slc = a.slc + b.slc;
     sum.read = a.read + b.read;
     sum.write = a.write + b.write;
-    sum.report = a.report + b.report;
     return sum;
   endfunction
 
   // Requests on the critical path of one chain entry, weighted by the cycles
   // of a grant, where a best-effort turn can already be due: the port buffer
-  // read, the lookup, the DRAM address or else the round issue and its
-  // report (two cycles either way), the victim read and SLC write after
+  // read, the lookup, the DRAM address, the victim read and SLC write after
   // settling or the pass, and the victim read of another entry that it may
-  // wait for before release. A back-invalidation adds its round, its report,
-  // its lookup and its write, and the lookup it sends back one more.
+  // wait for before release. A back-invalidation adds its round, its lookup
+  // and its write, and the lookup it sends back one more.
   localparam int unsigned EntryTurnCycles = 1 + 1 + DramGrantCycles + 2 + 1;
-  localparam int unsigned BackInvalTurnCycles = 4 + 1;
+  localparam int unsigned BackInvalTurnCycles = 3 + 1;
 
   // Before release an entry can wait for the victim read of another entry on
   // its line: the claim lasts to the read's grant, and the entry is released

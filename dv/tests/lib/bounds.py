@@ -168,7 +168,6 @@ class Waits:
     address: int
     queue: int
     victim: int
-    report: int = 0
 
 
 def turns(count, terms=TERMS):
@@ -212,16 +211,12 @@ def class_waits(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
     uses = transaction_uses(build)
     transactions = time_critical_transactions(regions, build, tc_entries)
     victim = urgent_wait(NUM_ENTRIES - 1, terms) + 1
-    # The report of a finished round waits for as many grants as its issue,
-    # and the pool build has no snoop engine to report
-    engine = 1 if build.cluster_entries else 0
     if urgent:
         older = max(transactions - 1, 0)
-        rounds = urgent_wait(older * uses.round, terms)
         return Waits(urgent_wait(older * uses.buffer, terms), urgent_wait(older * uses.lookup, terms) + 1,
-                     rounds, urgent_slc_wait(older * uses.slc, terms),
+                     urgent_wait(older * uses.round, terms), urgent_slc_wait(older * uses.slc, terms),
                      2 * (urgent_wait(older * uses.address, terms) + 1),
-                     urgent_wait(older * uses.queue, terms) + terms.victim_path, victim, engine * rounds)
+                     urgent_wait(older * uses.queue, terms) + terms.victim_path, victim)
     older = NUM_ENTRIES - 1
     any_urgent = transactions > 0
 
@@ -229,7 +224,7 @@ def class_waits(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
         return relaxed_wait(older * per_transaction, any_urgent, terms)
     return Waits(grants(uses.buffer), grants(uses.lookup) + 1, grants(uses.round),
                  relaxed_wait(older * uses.slc, True, terms), 2 * (grants(uses.address) + 1),
-                 grants(uses.queue) + terms.victim_path, victim, engine * grants(uses.round))
+                 grants(uses.queue) + terms.victim_path, victim)
 
 
 def channel_wait(urgent, requester, regions, build=HN, terms=TERMS, tc_entries=None):
@@ -272,8 +267,8 @@ class Hold:
 def hold_paths(waits, channel, terms=TERMS):
     """Hold paths of the latency bound section, with channel the Wch of the
     response channel."""
-    settle = waits.lookup + terms.lookup + max(waits.round + terms.snoop_round + waits.report,
-                                               waits.address + terms.dram_read, waits.slc + terms.slc_read)
+    settle = waits.lookup + terms.lookup + max(waits.round + terms.snoop_round, waits.address + terms.dram_read,
+                                               waits.slc + terms.slc_read)
     settle_data = settle + waits.buffer + terms.buffer_read
 
     def paths(start):
@@ -297,7 +292,7 @@ def back_invalidation(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
     if not build.cluster_entries:
         return 0
     waits = class_waits(urgent, regions, build, terms, tc_entries)
-    settled = waits.round + terms.snoop_round + waits.report
+    settled = waits.round + terms.snoop_round
     return max(settled + waits.lookup + terms.lookup + max(waits.slc + 1, waits.queue) + terms.write,
                settled + waits.buffer + PASS)
 
@@ -343,12 +338,10 @@ SNOOP_WRITE = 5
 VICTIM_ACCEPT = 1
 PASS = 2
 # Turn cycles on the critical path of one chain entry (buffer read, lookup,
-# DRAM address or else round issue and report, victim read and SLC write,
-# and the victim read it may wait for before release) and of a
-# back-invalidation (round, report, lookup, write) with the lookup it sends
-# back
+# DRAM address, victim read and SLC write, and the victim read it may wait
+# for before release) and of a back-invalidation with the lookup it sends back
 ENTRY_TURNS = 1 + 1 + DRAM_GRANT + 2 + 1
-BACK_INVAL_TURNS = 4 + 1
+BACK_INVAL_TURNS = 3 + 1
 VICTIM_CLAIM = 2
 
 
@@ -389,7 +382,6 @@ class Cost:
     slc: int = 0
     read: int = 0
     write: int = 0
-    report: int = 0
 
     def __add__(self, other):
         return Cost(*(a + b for a, b in zip(self.fields(), other.fields())))
@@ -398,7 +390,7 @@ class Cost:
         return Cost(*(a * count for a in self.fields()))
 
     def fields(self):
-        return (self.buffer, self.lookup, self.round, self.slc, self.read, self.write, self.report)
+        return (self.buffer, self.lookup, self.round, self.slc, self.read, self.write)
 
     @property
     def total(self):
@@ -409,29 +401,27 @@ class Cost:
         for the SLC data port, whose victim reads count too."""
         run = terms.urgent_run
         return (self.buffer // run + self.lookup // run + self.round // run
-                + (self.read // DRAM_GRANT) // run * DRAM_GRANT + self.write // run + self.report // run)
+                + (self.read // DRAM_GRANT) // run * DRAM_GRANT + self.write // run)
 
 
 def off_chain_cost(build=HN):
     """Every use of an older transaction that is not on our chain, with the
-    pass of its line to the entry behind it on the port buffer bus and the
-    report of every round."""
+    pass of its line to the entry behind it on the port buffer bus."""
     uses = transaction_uses(build)
-    return Cost(uses.buffer + 1, uses.lookup, uses.round, uses.slc, DRAM_GRANT * uses.address, uses.queue,
-                uses.round if build.cluster_entries else 0)
+    return Cost(uses.buffer + 1, uses.lookup, uses.round, uses.slc, DRAM_GRANT * uses.address, uses.queue)
 
 
 def on_chain_cost(build=HN):
     """Uses of a chain predecessor outside its hold: its SLC write after the
     hand-over, and the back-invalidations it starts or gives its key to,
-    with the pass of the second and the report of both rounds."""
+    with the pass of the second."""
     if not build.cluster_entries:
         return Cost(slc=1)
-    return Cost(buffer=1, lookup=2, round=2, slc=1 + 2 + 2, write=2, report=2)
+    return Cost(buffer=1, lookup=2, round=2, slc=1 + 2 + 2, write=2)
 
 
 def own_back_inval_cost(build=HN):
-    return Cost(lookup=1, round=1, slc=1, write=1, report=1) if build.cluster_entries else Cost()
+    return Cost(lookup=1, round=1, slc=1, write=1) if build.cluster_entries else Cost()
 
 
 @dataclass(frozen=True)
