@@ -26,3 +26,10 @@ public_flat_rw -module "slh_tracker_entry" -var "write_need"
 public_flat_rw -module "slh_tracker_entry" -var "write_slc"
 public_flat_rw -module "slh_tracker_entry" -var "sv_claim"
 public_flat_rw -module "slh_tracker_entry" -var "clear_i"
+
+// Tracker requests that the line-passing tests count (dv/tests/lib/line_reads.py)
+public_flat_rw -module "slh_home_core" -var "mem_rd_valid"
+public_flat_rw -module "slh_home_core" -var "mem_rd"
+public_flat_rw -module "slh_home_core" -var "slc_req_valid"
+public_flat_rw -module "slh_home_core" -var "slc_req_ready"
+public_flat_rw -module "slh_home_core" -var "slc_req"
