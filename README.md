@@ -166,10 +166,10 @@ with the plain `make mutants`.
 | Admission against an independent model of the schedule, both builds | no difference | none, three seeds each | `make test` (`test_adm_slots*`, `test_adm_round_robin*`, `test_adm_pool_slots*`, `test_adm_edges`, `test_adm_busy_errors`) |
 | Counters and the latency count from a start near their top | saturate, reads never half updated | every counter saturates and clears as specified, and a 65,636-cycle read is kept as 65535 and counted over its bound | `make test` (`test_adm_saturation`, `test_adm_pool_saturation`, `test_max_latency_top`) |
 | Regression | all pass | 232 pass, 0 fail, and no test is listed as a known issue | `make test` |
-| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | on the design before the joined changes of this version: 99.5% of lines, 99.4% of branches, every unit at least 93.1%, and all 69 cover points, `SlcWriteWaitsForWritesAhead` only in a separate build for `test_slc_write_behind_hand_over` outside the DRAM write contract; not yet measured on this version | `make coverage` |
+| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | not measured on this version: its run stopped on three tests that could not read two tracker signals under Verilator and on an exclusion that no longer matched, both fixed after it; on the design before the joined changes 99.5% of lines, 99.4% of branches, every unit at least 93.1%, all 69 cover points (`SlcWriteWaitsForWritesAhead` only outside the DRAM write contract) | `make coverage` |
 | Protocol models, with line passing and the back-invalidation pass | no error, each within five minutes | no error in any run, but neither model finishes within five minutes on 2 threads: the pipeline model 3,063,512 states in 302 s once (a second run was stopped past 300 s), the message model with four request kinds off stopped past 300 s at more than 2.45 million states; `make model` fails | `make model` |
-| Formal proofs | all proved | 11 tasks: 5 unbounded proofs, 5 cover tasks and the memory port checked bounded to depth 10 only, because its unbounded proof for two write IDs did not finish (see `formal/README.rst`); after the changes of this version the snoop engine's proof and cover passed five times each and the tracker chain's proof six times | `make formal` |
-| Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 100 rows, 19 of them new (m90 to m108): every row on a line that this version changed, and every new row, killed when rerun, m12 and m05 waived, m39 and m67 proved equivalent by sby miters, m42 proved equivalent by eqy in 336 s; m27's eqy proof failed two partitions and was not rerun after its match list was corrected | `make mutants` |
+| Formal proofs | all proved | 11 tasks pass on this version: 5 unbounded proofs, 5 cover tasks and the memory port checked bounded to depth 10 only, because its unbounded proof for two write IDs did not finish (see `formal/README.rst`); the snoop engine's proof and cover also passed five times each and the tracker chain's proof six times | `make formal` |
+| Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 100 rows, 19 new (m90 to m108); every new row and every row on a line this version changed killed when rerun; of the 98 rows that CI runs, 26 were run on the final RTL before stopping (24 killed, m05 and m12 waived survivors); m39 and m67 proved equivalent by sby miters, m42 by eqy in 336 s; m27's eqy proof failed two partitions and was not rerun after its match list was corrected | `make mutants` |
 | Size of both builds at full size, on the design before the joined changes of this version | reported | hn 794,566 cells and 93,225 registers, 65 macros, 19.304 mm²; pool 678,268 cells and 104,006 registers, 56 macros, 17.148 mm²; the table by unit was not written, because its script stops on the negative slack | `make synth` (`syn/README.rst`) |
 | Synthesis of hn and pool at full size, 64 MHz, on the design before the joined changes of this version | no negative setup slack at the slow and fast corners | missed: hn -3.169 ns slow and +4.393 ns fast, pool -1.738 ns slow and +4.368 ns fast, every failing endpoint an SRAM address or enable pin driven by one small gate | `make synth` |
 | Layout of hn at the layout sizes, 65 macros in nine rows | routed, timing met at both corners, no DRC | floorplan passes (repair ends at +0.007 ns); global placement stopped after 16 minutes with a routing estimate of 3.97 times capacity in the busiest 1%; no placement, route or GDS | `make pnr-floorplan`, `make pnr-place` |
