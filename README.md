@@ -166,7 +166,7 @@ with the plain `make mutants`.
 | Admission against an independent model of the schedule, both builds | no difference | none, three seeds each | `make test` (`test_adm_slots*`, `test_adm_round_robin*`, `test_adm_pool_slots*`, `test_adm_edges`, `test_adm_busy_errors`) |
 | Counters and the latency count from a start near their top | saturate, reads never half updated | every counter saturates and clears as specified, and a 65,636-cycle read is kept as 65535 and counted over its bound | `make test` (`test_adm_saturation`, `test_adm_pool_saturation`, `test_max_latency_top`) |
 | Regression | all pass | 232 pass, 0 fail, and no test is listed as a known issue | `make test` |
-| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | not measured on this version: its run stopped on three tests that could not read two tracker signals under Verilator and on an exclusion that no longer matched, both fixed after it; on the design before the joined changes 99.5% of lines, 99.4% of branches, every unit at least 93.1%, all 69 cover points (`SlcWriteWaitsForWritesAhead` only outside the DRAM write contract) | `make coverage` |
+| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | not measured on this version: its run stopped on three tests that could not read the core's DRAM and SLC read requests under Verilator and on an exclusion that no longer matched, both fixed after it; on the design before the joined changes 99.5% of lines, 99.4% of branches, every unit at least 93.1%, all 69 cover points (`SlcWriteWaitsForWritesAhead` only outside the DRAM write contract) | `make coverage` |
 | Protocol models, with line passing and the back-invalidation pass | no error, each within five minutes | no error in any run, but neither model finishes within five minutes on 2 threads: the pipeline model 3,063,512 states in 302 s once (a second run was stopped past 300 s), the message model with four request kinds off stopped past 300 s at more than 2.45 million states; `make model` fails | `make model` |
 | Formal proofs | all proved | 11 tasks pass on this version: 5 unbounded proofs, 5 cover tasks and the memory port checked bounded to depth 10 only, because its unbounded proof for two write IDs did not finish (see `formal/README.rst`); the snoop engine's proof and cover also passed five times each and the tracker chain's proof six times | `make formal` |
 | Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 100 rows, 19 new (m90 to m108); every new row and every row on a line this version changed killed when rerun; of the 98 rows that CI runs, 26 were run on the final RTL before stopping (24 killed, m05 and m12 waived survivors); m39 and m67 proved equivalent by sby miters, m42 by eqy in 336 s; m27's eqy proof failed two partitions and was not rerun after its match list was corrected | `make mutants` |
