@@ -137,19 +137,8 @@ class HeldAnswers:
             return SnoopPlan(delay=HOLD, late=True, exact=True)
         self.release = snoop.cycle + RELEASE_AFTER
         for holder, held in self.held[:-1]:
-            self.move(holder, held, self.release + self.skews[held.line])
+            holder.move_answer(held, self.release + self.skews[held.line])
         return SnoopPlan(delay=RELEASE_AFTER + self.skews[snoop.line], late=True, exact=True)
-
-    @staticmethod
-    def move(agent, snoop, at):
-        for item in agent.response_items:
-            if item.snoop is snoop:
-                item.earliest = at
-                item.deadline = at + 8
-        for transfer in agent.transfers:
-            if transfer.snoop is snoop:
-                transfer.earliest = at
-                transfer.deadline = at + 8
 
 
 async def channel_round(env, name, opcode, lines, primer, skews):
@@ -306,7 +295,7 @@ async def lookup_round(env, number, older_urgent, younger_urgent, holders, alloc
                          f"lookup round {number}: both waiters admitted")
     release = env.cycle + RELEASE_AFTER
     for agent, snoop in held:
-        HeldAnswers.move(agent, snoop, release)
+        agent.move_answer(snoop, release)
     mark = env.cycle
     for txn in waiters + allocations:
         await txn.finished.wait()

@@ -28,7 +28,7 @@ class TogetherAnswers:
             return SnoopPlan(delay=HOLD, late=True, exact=True)
         self.release = snoop.cycle + RELEASE_AFTER
         for holder, held in self.held[:-1]:
-            HeldAnswers.move(holder, held, self.release + (self.skew if held.line == self.urgent_line else 0))
+            holder.move_answer(held, self.release + (self.skew if held.line == self.urgent_line else 0))
         return SnoopPlan(delay=RELEASE_AFTER + (self.skew if snoop.line == self.urgent_line else 0), late=True,
                          exact=True)
 

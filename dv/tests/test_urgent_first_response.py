@@ -99,22 +99,12 @@ class HeldAnswers:
             self.release = snoop.cycle + RELEASE_AFTER
             for holder, held in self.held:
                 at = self.release + (self.skew if held.line == self.urgent_line else 0)
-                self.move(holder, held, at)
+                holder.move_answer(held, at)
             return SnoopPlan(delay=RELEASE_AFTER + self.skew, late=True, exact=True)
         if len(self.held) == len(self.lines) - 1 and self.first is not None:
-            self.move(*self.first, snoop.cycle + RELEASE_AFTER)
+            first_agent, first_snoop = self.first
+            first_agent.move_answer(first_snoop, snoop.cycle + RELEASE_AFTER)
         return SnoopPlan(delay=HOLD, late=True, exact=True)
-
-    @staticmethod
-    def move(agent, snoop, at):
-        for item in agent.response_items:
-            if item.snoop is snoop:
-                item.earliest = at
-                item.deadline = at + 8
-        for transfer in agent.transfers:
-            if transfer.snoop is snoop:
-                transfer.earliest = at
-                transfer.deadline = at + 8
 
     def data_end(self, line):
         return max(snoop.last_beat_cycle for _, snoop in self.held if snoop.line == line)

@@ -422,6 +422,17 @@ class ClusterAgent:
             self.transfers.append(Transfer(DatKind.SNOOP, snoop_id, answer.data, start, deadline - 3,
                                            snoop=snoop))
 
+    def move_answer(self, snoop, at, window=8):
+        """Move a held snoop answer and its data to start in cycle at."""
+        for item in self.response_items:
+            if item.snoop is snoop:
+                item.earliest = at
+                item.deadline = at + window
+        for transfer in self.transfers:
+            if transfer.snoop is snoop:
+                transfer.earliest = at
+                transfer.deadline = at + window
+
     def clear_of_fixed(self, start, cycle):
         """A line started within four cycles of a transfer that must start in
         one exact cycle could not meet both deadlines, so it goes before that
