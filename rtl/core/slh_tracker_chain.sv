@@ -135,7 +135,17 @@ module slh_tracker_chain
     end
   end
 
-  // A bit stays while the claim it waits for is held
+  // A bit stays while the claim it waits for is held. An entry that finished
+  // on a passed line can retire while a claim it waited for is still held,
+  // so its rows restart at admission.
+  entry_mask_t [NumEntries-1:0] kept;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      kept[e] = (adm_valid_i && (adm_entry_i == entry_t'(e))) ? '0 : '1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_own_q <= '0;
@@ -145,21 +155,11 @@ module slh_tracker_chain
       bi_wait_sv_q <= '0;
     end else begin
       for (int e = 0; e < NumEntries; e++) begin
-        // An entry that finished on a passed line can retire while a claim it
-        // waited for is still held, so its rows restart at admission.
-        if (adm_valid_i && (adm_entry_i == entry_t'(e))) begin
-          wait_own_q[e] <= wait_own_set[e];
-          wait_bi_q[e] <= wait_bi_set[e];
-          wait_sv_q[e] <= wait_sv_set[e];
-          bi_wait_own_q[e] <= bi_wait_own_set[e];
-          bi_wait_sv_q[e] <= bi_wait_sv_set[e];
-        end else begin
-          wait_own_q[e] <= (wait_own_q[e] & own_claim_i) | wait_own_set[e];
-          wait_bi_q[e] <= (wait_bi_q[e] & bi_claim_i) | wait_bi_set[e];
-          wait_sv_q[e] <= (wait_sv_q[e] & sv_claim_i) | wait_sv_set[e];
-          bi_wait_own_q[e] <= (bi_wait_own_q[e] & own_claim_i) | bi_wait_own_set[e];
-          bi_wait_sv_q[e] <= (bi_wait_sv_q[e] & sv_claim_i) | bi_wait_sv_set[e];
-        end
+        wait_own_q[e] <= (wait_own_q[e] & own_claim_i & kept[e]) | wait_own_set[e];
+        wait_bi_q[e] <= (wait_bi_q[e] & bi_claim_i & kept[e]) | wait_bi_set[e];
+        wait_sv_q[e] <= (wait_sv_q[e] & sv_claim_i & kept[e]) | wait_sv_set[e];
+        bi_wait_own_q[e] <= (bi_wait_own_q[e] & own_claim_i & kept[e]) | bi_wait_own_set[e];
+        bi_wait_sv_q[e] <= (bi_wait_sv_q[e] & sv_claim_i & kept[e]) | bi_wait_sv_set[e];
       end
     end
   end
@@ -301,8 +301,7 @@ module slh_tracker_chain
                     adm_valid_i && (adm_entry_i == entry_t'(f)) && adm_hit_own[e] |=>
                     !clear_o[f] until !own_claim_i[e])
         `SLH_ASSERT(WaitsOnItsOwnLine,
-                    wait_own_q[f][e] && own_claim_i[e] && own_claim_i[f] |->
-                    line_i[e] == line_i[f])
+                    wait_own_q[f][e] && own_claim_i[e] && own_claim_i[f] |-> line_i[e] == line_i[f])
       end
     end
   end
