@@ -6,7 +6,7 @@ from lib.cluster_agent import SnoopPlan
 from lib.registers import SNOOP_TIMEOUT
 from lib.steps import best_effort_line, expect_equal, final_image, shared_line, start
 from model.encodings import Err, Req, State, tagged_line
-from test_urgent_first_response import CONTRACT, HOLD, IDLE_BETWEEN, RELEASE_AFTER, HeldAnswers, regions
+from test_urgent_first_response import CONTRACT, HOLD, IDLE_BETWEEN, RELEASE_AFTER, regions
 
 
 class TogetherAnswers:
