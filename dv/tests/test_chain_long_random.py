@@ -5,8 +5,7 @@ import random
 import cocotb
 
 from lib.axi_bursts import attach
-from lib.chain_cases import expect_no_timeouts, normal_timing
-from lib.cluster_agent import SnoopPlan
+from lib.chain_cases import expect_no_timeouts, normal_timing, sometimes_late
 from lib.latency import LatencyChecker, saturate
 from lib.registers import ALL_REQUESTERS, CLUSTERS, RegionSetting
 from lib.setstress import back_invalidation_rounds, set_lines
@@ -23,8 +22,6 @@ HOT_LINES = 3
 HOT_WEIGHT = 5
 IO_LINES = 64
 LATE_SHARE = 0.7
-LATE_DATA = 14
-LATE_DATALESS = 22
 LONG_CHAIN = 4
 MIN_REQUESTS = 100
 RESPONSE_STAGES = 4
@@ -82,14 +79,9 @@ async def test_chain_long_random(dut):
     lines = set_lines(LINES, base=260)
     env.watch_lines(lines)
 
-    def sometimes_late(agent, snoop):
-        if snoop.line not in lines or rng.random() >= LATE_SHARE:
-            return None
-        with_data = agent.cache.state(snoop.line) in (State.UD, State.SD, State.UC) or \
-            snoop.line in agent.writes_pending
-        return SnoopPlan(delay=LATE_DATA if with_data else LATE_DATALESS)
+    late = sometimes_late(lines, LATE_SHARE, rng)
     for agent in env.clusters:
-        agent.snoop_hooks = [sometimes_late]
+        agent.snoop_hooks = [late]
 
     sent = []
     env.request_listeners.append(lambda cluster, txn: sent.append((cluster, txn)) if txn.line in lines else None)

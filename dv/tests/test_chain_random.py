@@ -4,21 +4,17 @@ import random
 
 import cocotb
 
-from lib.chain_cases import expect_no_timeouts, normal_timing
-from lib.cluster_agent import SnoopPlan
+from lib.chain_cases import expect_no_timeouts, normal_timing, sometimes_late
 from lib.latency import EngineLoad, LatencyChecker
 from lib.setstress import back_invalidation_rounds, set_lines
 from lib.steps import final_image, start
 from lib.traffic import ClusterTraffic, IoTraffic
-from model.encodings import State
 from model.maint_model import MaintOp
 
 CYCLES = 12_000
 LINES = 10
 IO_PORT = 0
 EDGE_SHARE = 0.5
-LATE_DATA = 14
-LATE_DATALESS = 22
 LONG_CHAIN = 4
 
 
@@ -35,16 +31,9 @@ async def test_chain_random(dut):
     lines = set_lines(LINES, base=200)
     env.watch_lines(lines)
 
-    # Late answers, with room left for the data of other snoops on the
-    # same channel, which exact answers on the edge would not have
-    def sometimes_late(agent, snoop):
-        if snoop.line not in lines or rng.random() >= EDGE_SHARE:
-            return None
-        with_data = agent.cache.state(snoop.line) in (State.UD, State.SD, State.UC) or \
-            snoop.line in agent.writes_pending
-        return SnoopPlan(delay=LATE_DATA if with_data else LATE_DATALESS)
+    late = sometimes_late(lines, EDGE_SHARE, rng)
     for agent in env.clusters:
-        agent.snoop_hooks = [sometimes_late]
+        agent.snoop_hooks = [late]
 
     spans = {}
 

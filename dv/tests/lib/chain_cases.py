@@ -23,6 +23,25 @@ async def at_cycle(env, cycle):
         await Timer(1, unit="ns")
 
 
+# Late answers, with room left for the data of other snoops on the same
+# channel, which exact answers on the edge would not have
+LATE_DATA = 14
+LATE_DATALESS = 22
+
+
+def sometimes_late(lines, share, rng):
+    """Snoop plan for the clusters: a share of the snoops of lines, drawn from
+    rng, is answered LATE_DATA cycles after the snoop when the cluster sends
+    data back and LATE_DATALESS cycles after it when not."""
+    def plan(agent, snoop):
+        if snoop.line not in lines or rng.random() >= share:
+            return None
+        with_data = agent.cache.state(snoop.line) in (State.UD, State.SD, State.UC) or \
+            snoop.line in agent.writes_pending
+        return SnoopPlan(delay=LATE_DATA if with_data else LATE_DATALESS)
+    return plan
+
+
 def on_the_edge(lines):
     """Snoop plan for the clusters: every snoop of lines is answered in the
     contract's last cycle, with the last data beat there when data goes back."""
