@@ -3,10 +3,11 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
+from cocotb.triggers import RisingEdge
 
 from lib.admission import TC_ENTRIES
 from lib.bounds import line_terms, slot_wait, term_figures
+from lib.chain_cases import at_cycle, check_max_latency, log_worst_case
 from lib.cluster_agent import COMPACK_CONTRACT, SNOOP_CONTRACT, SnoopPlan
 from lib.latency import CLUSTER_ELIGIBLE, LatencyChecker, line_bound, reset_table
 from lib.maint import CMD_START, MAINT_CMD, Maintenance, by_address
@@ -74,16 +75,6 @@ def on_the_edge(agent, snoop):
     return SnoopPlan(delay=SNOOP_CONTRACT - 3 if with_data else SNOOP_CONTRACT, exact=True)
 
 
-async def at_cycle(env, cycle):
-    """Return in the given cycle, after the agents' counters moved, so that a
-    request made now goes out on the pins in this cycle."""
-    if env.cycle >= cycle:
-        env.fail(f"cycle {cycle} already passed (now {env.cycle})")
-    while env.cycle < cycle:
-        await RisingEdge(env.clock)
-        await Timer(1, unit="ns")
-
-
 async def slot_phase(env, line):
     """Cycle numbers of slot starts modulo 8. With an idle home a request is
     admitted at the first slot start at or after its eligibility, so the
@@ -121,12 +112,6 @@ async def frame_start(env, phase):
             return boundary - SLOT_CYCLES * ((status >> 8) & 31)
         await env.cycles(3)
     env.fail("STATUS could not be read away from a slot boundary")
-
-
-def pin_log(env, name, txn):
-    compack = "" if txn.compack_cycle is None else f", CompAck {txn.compack_cycle}"
-    env.log.info(f"  {name:10} {txn.opcode.name} of {txn.line:#x}: request {txn.issue_cycle}, "
-                 f"last response beat {txn.end_cycle}{compack}")
 
 
 @cocotb.test()
@@ -274,16 +259,8 @@ async def test_latency_worst_case(dut):
     terms = line_terms(MEASURED, region, env.model.regions, slot_wait(reset_table(), MEASURED), write_data=False,
                        tc_entries=TC_LIMITS)
     hold = term_figures(MEASURED, region, env.model.regions, write_data=False, tc_entries=TC_LIMITS).hold
-    env.log.info(f"frame starts in cycle {first}, cluster {MEASURED} eligible in cycle {eligible}")
-    env.log.info(f"  engine clean of L snoops cluster 3 in cycle {engine[0].cycle}, answered "
-                 f"{engine[0].response_cycle}, done interrupt in cycle {maint.watch.cycle}")
-    env.log.info(f"  back-inval snoops of L in cycles {sorted(snoop.cycle for snoop in back)}, "
-                 f"answered {sorted(snoop.response_cycle for snoop in back)}")
-    for cluster in PREDECESSORS:
-        pin_log(env, f"cluster {cluster}", txns[(cluster, busy[cluster])])
-    for cluster in PREDECESSORS:
-        pin_log(env, f"cluster {cluster}", txns[(cluster, chain_line)])
-    pin_log(env, f"cluster {MEASURED}", measured)
+    log_worst_case(env, first, eligible, engine[0], maint.watch.cycle, back, txns, busy, chain_line, PREDECESSORS,
+                   MEASURED)
     env.log.info(f"  gaps between the chain's last response beats: "
                  f"{[later - earlier for earlier, later in zip(ends, ends[1:])]}, against the hold term {hold}")
     env.log.info(f"  DRAM reads at the limit: {len(reads)}, write queue entries the AXI ports made: "
@@ -294,10 +271,7 @@ async def test_latency_worst_case(dut):
     env.log.info(f"worst case: measured {monitored} cycles (MAX_LATENCY), {latency} from the second cycle after "
                  f"the slot start, bound {bound} (W {terms.wait} + {terms.after_admission} from the slot start for "
                  f"{terms.seen} with {terms.reads} line reads), required at most {REQUIRED_BOUND}")
-    if not latency - 2 <= monitored <= latency:
-        env.fail(f"MAX_LATENCY[{MEASURED}] is {monitored}, the pins allow {latency - 2} to {latency}")
-    if monitored > bound:
-        env.fail(f"cluster {MEASURED} took {monitored} cycles, over its bound of {bound}")
+    check_max_latency(env, MEASURED, monitored, latency, bound)
 
     checker.check(minimum=1)
     await final_image(env, sample=64, rng=random.Random(58))

@@ -4,6 +4,7 @@ import random
 
 import cocotb
 
+from lib.chain_cases import at_cycle, pin_log
 from lib.latency import AXI_ELIGIBLE, AXI_PIN_DELAY, LatencyChecker, line_bound, reset_table
 from lib.registers import CLUSTERS, IO_PORTS, MAX_LATENCY, MONITOR_STRIDE, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
@@ -11,8 +12,8 @@ from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_L
 from lib.traffic import IoTraffic
 from model.encodings import FIRST_IO_REQUESTER, FRAME_CYCLES, LINE_BYTES, MAINT_REQUESTER, SLOT_CYCLES, Req, \
     address_of
-from test_latency_worst_case import COMPACK_CONTRACT, FILTER_SETS, at_cycle, drop_when_answered, frame_start, \
-    on_the_edge, pin_log, slot_phase
+from test_latency_worst_case import COMPACK_CONTRACT, FILTER_SETS, drop_when_answered, frame_start, on_the_edge, \
+    slot_phase
 
 PORT = 0
 REQUESTER = FIRST_IO_REQUESTER + PORT

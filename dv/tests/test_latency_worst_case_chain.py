@@ -6,7 +6,8 @@ import cocotb
 
 from lib.admission import TC_ENTRIES
 from lib.bounds import line_bound, reset_table
-from lib.chain_cases import at_cycle, expect_no_timeouts, normal_timing, pin_log, round_of, slow_chain, snoops_to
+from lib.chain_cases import at_cycle, check_max_latency, expect_no_timeouts, log_worst_case, normal_timing, round_of, \
+    slow_chain, snoops_to
 from lib.cluster_agent import SNOOP_CONTRACT
 from lib.latency import LatencyChecker
 from lib.maint import CMD_START, MAINT_CMD, Maintenance, by_address
@@ -288,25 +289,14 @@ async def test_latency_worst_case_chain(dut):
     shared_bound = line_bound(MEASURED, env.model.region_for(chain_line)[1], reset_table(), env.model.regions,
                               write_data=False, tc_entries={cluster: TC_LIMIT for cluster in CLUSTER_NUMBERS})
     monitored = await env.regs.read(MAX_LATENCY)
-    env.log.info(f"frame starts in cycle {first}, cluster {MEASURED} eligible in cycle {eligible}")
-    env.log.info(f"  engine clean of L snoops cluster 3 in cycle {engine[0].cycle}, answered "
-                 f"{engine[0].response_cycle}, done interrupt in cycle {maint.watch.cycle}")
-    env.log.info(f"  back-inval snoops of L in cycles {sorted(snoop.cycle for snoop in back)}, "
-                 f"answered {sorted(snoop.response_cycle for snoop in back)}")
-    for cluster in PREDECESSORS:
-        pin_log(env, f"cluster {cluster}", txns[(cluster, busy[cluster])])
-    for cluster in PREDECESSORS:
-        pin_log(env, f"cluster {cluster}", txns[(cluster, chain_line)])
-    pin_log(env, f"cluster {MEASURED}", measured)
+    log_worst_case(env, first, eligible, engine[0], maint.watch.cycle, back, txns, busy, chain_line, PREDECESSORS,
+                   MEASURED)
     env.log.info(f"  gaps between the chain's last response beats: "
                  f"{[later - earlier for earlier, later in zip(ends, ends[1:])]}, against H = {terms['H']}")
     env.log.info(f"worst case on a passing chain: measured {monitored} cycles (MAX_LATENCY), {latency} from the "
                  f"second cycle after the slot start, bound {bound} ({terms}) from this test's own derivation, "
                  f"{shared_bound} from the shared bound table, required at most {REQUIRED_BOUND}")
-    if not latency - 2 <= monitored <= latency:
-        env.fail(f"MAX_LATENCY[{MEASURED}] is {monitored}, the pins allow {latency - 2} to {latency}")
-    if monitored > bound:
-        env.fail(f"cluster {MEASURED} took {monitored} cycles, over its bound of {bound}")
+    check_max_latency(env, MEASURED, monitored, latency, bound)
     if monitored > REQUIRED_BOUND:
         env.fail(f"cluster {MEASURED} took {monitored} cycles, over the required {REQUIRED_BOUND}")
     await expect_no_timeouts(env)

@@ -112,3 +112,28 @@ def pin_log(env, name, txn):
     compack = "" if txn.compack_cycle is None else f", CompAck {txn.compack_cycle}"
     env.log.info(f"  {name:10} {txn.opcode.name} of {txn.line:#x}: request {txn.issue_cycle}, "
                  f"last response beat {txn.end_cycle}{compack}, {txn.err.name} {txn.state.name}")
+
+
+def log_worst_case(env, first, eligible, engine, done_cycle, back, txns, busy, chain_line, predecessors, cluster):
+    """Pin cycles of a directed worst case: the engine's clean and the
+    back-invalidation of the chain's line, every predecessor's busy read and
+    request on the line, and the measured request."""
+    env.log.info(f"frame starts in cycle {first}, cluster {cluster} eligible in cycle {eligible}")
+    env.log.info(f"  engine clean of L snoops cluster 3 in cycle {engine.cycle}, answered "
+                 f"{engine.response_cycle}, done interrupt in cycle {done_cycle}")
+    env.log.info(f"  back-inval snoops of L in cycles {sorted(snoop.cycle for snoop in back)}, "
+                 f"answered {sorted(snoop.response_cycle for snoop in back)}")
+    for other in predecessors:
+        pin_log(env, f"cluster {other}", txns[(other, busy[other])])
+    for other in predecessors:
+        pin_log(env, f"cluster {other}", txns[(other, chain_line)])
+    pin_log(env, f"cluster {cluster}", txns[(cluster, chain_line)])
+
+
+def check_max_latency(env, cluster, monitored, latency, bound):
+    """MAX_LATENCY against the latency seen at the pins, which counts from
+    the second cycle after the slot start, and against the bound."""
+    if not latency - 2 <= monitored <= latency:
+        env.fail(f"MAX_LATENCY[{cluster}] is {monitored}, the pins allow {latency - 2} to {latency}")
+    if monitored > bound:
+        env.fail(f"cluster {cluster} took {monitored} cycles, over its bound of {bound}")
