@@ -2,7 +2,7 @@
 
 import cocotb
 
-from lib.cluster_agent import SnoopPlan
+from lib.crossing import crossed_request
 from lib.steps import cluster_step, expect_equal, final_image, shared_line, start
 from model.encodings import Req, Snp, State, tagged_line
 
@@ -24,28 +24,11 @@ async def run_round(env, number, owner_index, reader_index, opcode, write_back_a
     some cycles later and answers later still, so its answer carries no data."""
     line = shared_line(400 + number)
     env.watch_lines([line])
-    owner = env.clusters[owner_index]
     v1 = tagged_line(0x50 + owner_index, number, line)
     await cluster_step(env, owner_index, Req.READ_UNIQUE, line, store=v1)
 
-    crossing = {}
-
-    async def send_write_back():
-        await env.cycles(write_back_after)
-        crossing["write_back"] = owner.request(Req.WRITE_BACK_FULL, line)
-
-    def hook(agent, snoop):
-        if snoop.line != line or snoop.snoop_id & 1:
-            return None
-        crossing["snoop"] = snoop
-        cocotb.start_soon(send_write_back())
-        return SnoopPlan(delay=answer_after, hold_state=True)
-
-    owner.snoop_hooks.insert(0, hook)
-    txn, outcome = await cluster_step(env, reader_index, opcode, line)
-    owner.snoop_hooks.remove(hook)
-
-    snoop, write_back = crossing["snoop"], crossing["write_back"]
+    txn, outcome, snoop, write_back = await crossed_request(env, owner_index, reader_index, opcode, line,
+                                                            write_back_after, answer_after)
     expect_equal(env, f"round {number} write-back sent after the snoop, before the answer",
                  snoop.cycle < write_back.issue_cycle <= snoop.response_cycle, True)
     expect_equal(env, f"round {number} owner answers without data", snoop.answer.data, None)

@@ -1,6 +1,36 @@
-"""Keep a write-back in its port's buffer while other requests run."""
+"""Write-backs that cross a snoop, or wait in their port's buffer while other requests run."""
+
+import cocotb
 
 from model.encodings import Req
+
+from .cluster_agent import SnoopPlan
+from .steps import cluster_step
+
+
+async def crossed_request(env, owner_index, reader_index, opcode, line, write_back_after, answer_after):
+    """The reader's request snoops the owner, which keeps its state, sends
+    WriteBackFull write_back_after cycles after the snoop and answers
+    answer_after cycles after it. Returns the reader's transaction and
+    model outcome, the snoop and the write-back."""
+    owner = env.clusters[owner_index]
+    crossing = {}
+
+    async def send_write_back():
+        await env.cycles(write_back_after)
+        crossing["write_back"] = owner.request(Req.WRITE_BACK_FULL, line)
+
+    def hook(agent, snoop):
+        if snoop.line != line or snoop.snoop_id & 1:
+            return None
+        crossing["snoop"] = snoop
+        cocotb.start_soon(send_write_back())
+        return SnoopPlan(delay=answer_after, hold_state=True)
+
+    owner.snoop_hooks.insert(0, hook)
+    txn, outcome = await cluster_step(env, reader_index, opcode, line)
+    owner.snoop_hooks.remove(hook)
+    return txn, outcome, crossing["snoop"], crossing["write_back"]
 
 
 async def hold_write_back(env, cluster, line, blocker_line):
