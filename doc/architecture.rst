@@ -34,6 +34,28 @@ the latency bound. Both builds take the SLC size as a parameter (128 KiB, or
 32 KiB for layout), and the hn build also takes the filter size (4,096
 entries, or 1,024 for layout).
 
+Both tops instantiate one core (``slh_home_core``), which holds every unit
+except the cluster ports and the snoop engine. The hn top places those two
+beside the core and links them to it through one packed struct each way
+(``cluster_i`` and ``cluster_o``). In the pool build the build parameter
+leaves the filter arrays out of the lookup pipeline and numbers the eight AXI
+ports from requester 0, and every cluster-only path of the shared units
+(snoop rounds, back-invalidation, CompAck timers, the snoop log and the filter
+and snoop counters) sees constants. The pool top holds ``cluster_i`` at zero
+and leaves ``cluster_o`` open.
+
+We keep those link ports in the pool build on purpose. A SystemVerilog module
+has one port list for every parameter value, and the core, the tracker and the
+register block serve both builds, so a port that only hn uses cannot leave the
+pool build while they stay shared. Synthesis removes everything behind the
+zero link instead. In a synthesis of the pool build at full size with its
+module levels kept (``make synth-units-pool``), the only cluster-side state
+left is the three registers that the register map keeps in both builds
+(``SNOOP_TIMEOUT``, ``COMPACK_TIMEOUT`` and ``TC_ENTRIES``, 24 flops). No
+register of a snoop round, a back-invalidation, a CompAck timer, the snoop log
+or the filter and snoop counters remains, and the tracker's snoop-round
+arbiter is gone.
+
 Life of a transaction
 ---------------------
 
