@@ -23,6 +23,7 @@ class Read:
     resp: AxiResp
     beat: int = 0
     stalled: int = 0
+    beat_resps: list = None
 
 
 @dataclass
@@ -74,6 +75,10 @@ class DramModel:
         self.memory = {}
         self.read_errors = set()
         self.write_errors = set()
+        # Reads of these lines answer each beat with its own response, and
+        # failed writes answer with write_error_resp
+        self.read_beat_resps = {}
+        self.write_error_resp = AxiResp.SLVERR
         self.reads_by_line = {}
         self.writes_by_line = {}
         self.max_read_latency = 0
@@ -217,7 +222,7 @@ class DramModel:
             start = max(earliest, latest)
         resp = AxiResp.SLVERR if line in self.read_errors else AxiResp.OKAY
         self.reads.append(Read(ident, line, since, cycle, start, self.line(line), resp,
-                               stalled=-self.stall_cycles))
+                               stalled=-self.stall_cycles, beat_resps=self.read_beat_resps.get(line)))
 
         self.reads_by_line[line] = self.reads_by_line.get(line, 0) + 1
 
@@ -264,7 +269,7 @@ class DramModel:
                 if (strobe >> byte) & 1:
                     old[16 * beat + byte] = chunk[byte]
         if write.line in self.write_errors:
-            write.resp = AxiResp.SLVERR
+            write.resp = self.write_error_resp
         write.data = bytes(old)
         self.write_log.append((cycle, write.line, write.data))
         latest = write.valid_since + self.write_limit - 1 - len(self.responses)
@@ -321,7 +326,7 @@ class DramModel:
             pins.write("rvalid", 1)
             pins.write("rid", read.ident)
             pins.write("rdata", int.from_bytes(read.data[16 * read.beat:16 * read.beat + 16], "little"))
-            pins.write("rresp", int(read.resp))
+            pins.write("rresp", int(read.beat_resps[read.beat] if read.beat_resps else read.resp))
             pins.write("rlast", int(read.beat == 3))
         else:
             pins.write("rvalid", 0)
