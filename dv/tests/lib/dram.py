@@ -78,6 +78,9 @@ class DramModel:
         # Reads of these lines answer each beat with its own response, and
         # failed writes answer with write_error_resp
         self.read_beat_resps = {}
+        # Reads of these lines start their data in the given cycle, whatever
+        # the read limit, for tests of a controller slower than its rule
+        self.read_start_at = {}
         self.write_error_resp = AxiResp.SLVERR
         self.reads_by_line = {}
         self.writes_by_line = {}
@@ -214,7 +217,9 @@ class DramModel:
         latest = since + self.read_limit - 4 - 4 * ahead
         earliest = cycle + 2
         start = self.rng.randint(earliest, max(earliest, latest))
-        if line in self.exact_lines:
+        if line in self.read_start_at:
+            start = max(earliest, self.read_start_at[line])
+        elif line in self.exact_lines:
             start = since + self.read_limit - 3
         elif self.at_limit:
             start = None
