@@ -181,6 +181,26 @@ async def logs_and_interrupts(env, apb, logs):
     clusters[3].snoop_hooks = []
     await env.cycles(LATE_ANSWER + 20)
 
+    # A ReadUnique whose two sharers both answer late logs both clusters
+    g = line(7)
+    await cluster_step(env, 1, Req.READ_SHARED, g)
+    await cluster_step(env, 2, Req.READ_SHARED, g)
+    for index in (1, 2):
+        clusters[index].snoop_hooks = [answer_late({g}, delay=60)]
+    start = env.cycle
+    txn = await clusters[0].run_request(Req.READ_UNIQUE, g)
+    env.model.cluster_request(0, Req.READ_UNIQUE, g, late=(1, 2))
+    if txn.err != Err.NON_DATA:
+        env.fail(f"ReadUnique with two late sharers answered {txn.err.name}")
+    ids = {snoop.snoop_id for _, snoop in env.snoops_between(start, env.cycle, g)}
+    if ids != {own_snoop_id(0)}:
+        env.fail(f"ReadUnique of cluster 0 snooped with identifiers {sorted(ids)}")
+    await logs.expect(SNOOP_LOG, "two late sharers", snoop_log_value(0b0110, own_snoop_id(0)), g)
+    await logs.clear(SNOOP_LOG)
+    for index in (1, 2):
+        clusters[index].snoop_hooks = []
+    await env.cycles(80)
+
     # A CompAck past its contract: COMPACK_LOG has the cluster number, the tag and the line
     await apb.write(IRQ_STATUS, 0x7F)
     e, f = line(5), line(6)
