@@ -10,7 +10,7 @@ from lib.steps import cluster_step
 from model.encodings import Err, Req, State, address_of, line_of, tagged_line
 
 SHARED_BASE = 0x0010_0000
-SHARED_LIMIT = 0x0010_FFFF
+SHARED_LIMIT = 0x001F_FFFF
 SNOOP_TIMEOUT = 0x014
 IRQ_STATUS = 0x01C
 IRQ_ENABLE = 0x020
@@ -27,6 +27,9 @@ VALID = 1
 OVERFLOW = 2
 LATE_ANSWER = 300
 CONTRACT = 24
+FILTER_SETS = 512
+FILTER_WAYS = 8
+VICTIM_SET = 300
 
 
 def line(index):
@@ -199,6 +202,37 @@ async def logs_and_interrupts(env, apb, logs):
     await logs.clear(SNOOP_LOG)
     for index in (1, 2):
         clusters[index].snoop_hooks = []
+    await env.cycles(80)
+
+    # A back-invalidation that times out is logged with identifier bit 0 set
+    # and the victim line. The reader's own response does not wait for it.
+    held = [line(VICTIM_SET + FILTER_SETS * way) for way in range(FILTER_WAYS)]
+    for target in held:
+        await cluster_step(env, 1, Req.READ_SHARED, target)
+    victims = []
+
+    def late_back_invalidation(agent, snoop):
+        if snoop.snoop_id & 1:
+            victims.append(snoop)
+            env.lost.add(snoop.line)
+            env.unchecked.add(snoop.line)
+            return SnoopPlan(delay=60, late=True)
+        return None
+
+    clusters[1].snoop_hooks = [late_back_invalidation]
+    newcomer = line(VICTIM_SET + FILTER_SETS * FILTER_WAYS)
+    env.track_model = False
+    txn = await clusters[0].run_request(Req.READ_SHARED, newcomer)
+    if txn.err != Err.OKAY:
+        env.fail(f"read that started a late back-invalidation answered {txn.err.name}")
+    await env.wait_until(lambda: victims, 100, "the back-invalidation")
+    await env.cycles(CONTRACT + 40)
+    if len(victims) != 1 or victims[0].line not in held or victims[0].snoop_id != own_snoop_id(0) | 1:
+        env.fail(f"back-invalidations seen: {[(hex(snoop.line), snoop.snoop_id) for snoop in victims]}")
+    await logs.expect(SNOOP_LOG, "late back-invalidation", snoop_log_value(1 << 1, own_snoop_id(0) | 1),
+                      victims[0].line)
+    await logs.clear(SNOOP_LOG)
+    clusters[1].snoop_hooks = []
     await env.cycles(80)
 
     # A CompAck past its contract: COMPACK_LOG has the cluster number, the tag and the line
