@@ -9,7 +9,7 @@ from lib.axi_bursts import BurstPort
 from lib.pool_env import PoolEnv
 from lib.registers import RegionSetting
 from model.axi_burst import FIXED, INCR, WRAP, Burst
-from model.encodings import LINE_BYTES, AxiResp, address_of, initial_line, line_of, tagged_line
+from model.encodings import AxiResp, address_of, initial_line, line_of, tagged_line
 
 OPEN_BASE = 0x0010_0000
 OPEN_LIMIT = 0x0010_FFFF

@@ -5,10 +5,10 @@ import cocotb
 from lib.apb_access import ApbPins
 from lib.axi_bursts import BurstPort
 from lib.env import Env
-from lib.registers import CLUSTERS, IO_PORTS, RegionSetting
+from lib.registers import RegionSetting
 from lib.steps import cluster_step, expect_equal
 from model.axi_burst import INCR, Burst
-from model.encodings import LINE_BYTES, AxiResp, Err, Req, State, address_of, line_of, tagged_line
+from model.encodings import AxiResp, Err, Req, State, address_of, line_of, tagged_line
 
 OPEN_BASE = 0x0010_0000
 OPEN_LIMIT = 0x0010_FFFF
