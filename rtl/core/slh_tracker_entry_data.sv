@@ -58,48 +58,57 @@ module slh_tracker_entry_data
 
   localparam entry_t ThisEntry = entry_t'(Index);
 
-  line_t                         data_q;
-  line_t                         alt_q;
-  line_strb_t                    wmask_q;
-  logic       [BeatsPerLine-1:0] snoop_beats_q;
-  logic       [BeatsPerLine-1:0] base_beats_q;
-  logic       [BeatsPerLine-1:0] bi_beats_q;
+  line_t                           data_q;
+  line_t                           alt_q;
+  line_strb_t                      wmask_q;
+  logic        [ BeatsPerLine-1:0] snoop_beats_q;
+  logic        [ BeatsPerLine-1:0] base_beats_q;
+  logic        [ BeatsPerLine-1:0] bi_beats_q;
 
-  logic       [BeatsPerLine-1:0] snoop_beat_now;
-  logic       [BeatsPerLine-1:0] bi_beat_now;
-  line_t                         snoop_line_now;
-  line_t                         bi_line_now;
+  logic        [ BeatsPerLine-1:0] snoop_beat_now;
+  logic        [ BeatsPerLine-1:0] bi_beat_now;
 
-  // Snoop beats for this entry, at most one lane per round
+  // Snoop beats for this entry. Only the owner sends data, so each of the
+  // two rounds has at most one lane in a cycle, and we pick the beat with a
+  // one-hot select before it goes into the line.
+  logic        [NumSnoopLanes-1:0] own_lane;
+  logic        [NumSnoopLanes-1:0] bi_lane;
+  beat_t                           own_data;
+  beat_t                           bi_data;
+  beat_index_t                     own_index;
+  beat_index_t                     bi_index;
+
   always_comb begin
+    own_data  = '0;
+    bi_data   = '0;
+    own_index = '0;
+    bi_index  = '0;
+    for (int l = 0; l < NumSnoopLanes; l++) begin
+      own_lane[l] = snp_data_valid_i[l] && (snp_data_i[l].entry == ThisEntry) &&
+          !snp_data_i[l].back_inval;
+      bi_lane[l] = snp_data_valid_i[l] && (snp_data_i[l].entry == ThisEntry) &&
+          snp_data_i[l].back_inval;
+      own_data |= snp_data_i[l].data & {BeatWidth{own_lane[l]}};
+      bi_data |= snp_data_i[l].data & {BeatWidth{bi_lane[l]}};
+      own_index |= snp_data_i[l].beat & {BeatIndexWidth{own_lane[l]}};
+      bi_index |= snp_data_i[l].beat & {BeatIndexWidth{bi_lane[l]}};
+    end
     snoop_beat_now = '0;
     bi_beat_now = '0;
-    snoop_line_now = '0;
-    bi_line_now = '0;
-    for (int l = 0; l < NumSnoopLanes; l++) begin
-      if (snp_data_valid_i[l] && (snp_data_i[l].entry == ThisEntry)) begin
-        if (snp_data_i[l].back_inval) begin
-          bi_beat_now[snp_data_i[l].beat] = 1'b1;
-          bi_line_now[BeatWidth*snp_data_i[l].beat+:BeatWidth] = snp_data_i[l].data;
-        end else begin
-          snoop_beat_now[snp_data_i[l].beat] = 1'b1;
-          snoop_line_now[BeatWidth*snp_data_i[l].beat+:BeatWidth] = snp_data_i[l].data;
-        end
-      end
-    end
+    snoop_beat_now[own_index] = own_lane != '0;
+    bi_beat_now[bi_index] = bi_lane != '0;
   end
 
   // Line buffers
   always_ff @(posedge clk_i) begin
     if (capture_i || bi_take_i) begin
       alt_q <= buf_data_i;
-    end else if (bi_beat_now != '0) begin
-      alt_q <= (alt_q & ~beat_mask(bi_beat_now)) | (bi_line_now & beat_mask(bi_beat_now));
+    end else if (bi_lane != '0) begin
+      alt_q[BeatWidth*bi_index+:BeatWidth] <= bi_data;
     end
 
-    if (snoop_beat_now != '0) begin
-      data_q <= (data_q & ~beat_mask(snoop_beat_now)) |
-          (snoop_line_now & beat_mask(snoop_beat_now));
+    if (own_lane != '0) begin
+      data_q[BeatWidth*own_index+:BeatWidth] <= own_data;
     end else if (slc_valid_i) begin
       data_q <= (data_q & beat_mask(snoop_beats_q)) | (slc_data_i & ~beat_mask(snoop_beats_q));
     end else if (pass_i) begin
@@ -163,7 +172,7 @@ module slh_tracker_entry_data
   assign bi_beat_o = bi_beat_now;
   assign bi_whole_o = (bi_beats_q | bi_beat_now) == '1;
 
-  `SLH_ASSERT(OneSnoopBeatPerCycle, $onehot0(snoop_beat_now) && $onehot0(bi_beat_now))
+  `SLH_ASSERT(OneSnoopLanePerRound, $onehot0(own_lane) && $onehot0(bi_lane))
   `SLH_ASSERT(PassNotWithOtherSource,
               pass_i |-> !capture_i && !slc_valid_i && !queue_valid_i && !dram_valid_i)
   `SLH_ASSERT(BiTakeNotWithOtherSource, bi_take_i |-> !capture_i && (bi_beat_now == '0))
