@@ -353,11 +353,20 @@ module slh_cluster_wb
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (buf_read_i) begin
-      buf_data_o <= data_q[read_buffer];
+  // The line is driven from its buffer in the next cycle instead of from a
+  // copy. The read frees the buffer, but nothing writes it before the end
+  // of that next cycle, so the tracker still takes the whole line.
+  buffer_t read_buffer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_buffer_q <= '0;
+    end else if (buf_read_i) begin
+      read_buffer_q <= read_buffer;
     end
   end
+
+  assign buf_data_o = data_q[read_buffer_q];
 
   // Checks
   `SLH_ASSERT_INIT(buffers_fit_index, LineBuffers <= 2 ** BufIndexWidth)
@@ -372,6 +381,7 @@ module slh_cluster_wb
   `SLH_ASSERT(one_crossing_per_buffer, crossing |-> $onehot(cross_match)
                                        && ((cross_match & replay_q) == '0))
   `SLH_ASSERT(read_index_in_range, buf_read_i |-> 32'(buf_index_i) < LineBuffers)
+  `SLH_ASSERT(read_line_not_written, buf_read_i |-> !write_target[read_buffer])
   `SLH_ASSERT(late_answer_not_crossed, rsp_snoop && rsp_late |-> !crossing)
   `SLH_ASSERT(crossing_supersedes, (crossed_q & ~superseded_q) == '0)
   `SLH_ASSERT(timeout_before_read, (revoke & consumed_q) == '0)
