@@ -852,7 +852,9 @@ module slh_tracker
   );
 
   // Responses
-  slh_tracker_reply u_reply (
+  slh_tracker_reply #(
+      .Build(Build)
+  ) u_reply (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .requester_i     (requester),

@@ -9,7 +9,9 @@
 
 module slh_tracker_reply
   import slh_pkg::*;
-(
+#(
+    parameter build_e Build = BuildHn
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -48,6 +50,14 @@ module slh_tracker_reply
   end
 
   for (genvar r = 0; r < NumRequesters; r++) begin : gen_port
+    // Entries this requester can hold under the fixed partition
+    localparam entry_mask_t Reachable = reserved_entries(
+        Build, requester_t'(r)
+    ) | pool_entries(
+        Build
+    );
+
+    entry_mask_t on_port;
     entry_mask_t rsp_mask;
     entry_mask_t start_mask;
     entry_mask_t start_offer;
@@ -60,8 +70,9 @@ module slh_tracker_reply
 
     always_comb begin
       for (int e = 0; e < NumEntries; e++) begin
-        rsp_mask[e]   = rsp_req_i[e] && (requester_i[e] == requester_t'(r));
-        start_mask[e] = dat_req_i[e] && dat_first_i[e] && (requester_i[e] == requester_t'(r));
+        on_port[e] = requester_i[e] == requester_t'(r);
+        rsp_mask[e] = Reachable[e] && rsp_req_i[e] && on_port[e];
+        start_mask[e] = Reachable[e] && dat_req_i[e] && dat_first_i[e] && on_port[e];
       end
     end
 
@@ -131,15 +142,19 @@ module slh_tracker_reply
     assign port_rsp_o[r] = rsp_valid ? rsp_i[rsp_index] : '0;
     assign port_dat_valid_o[r] = dat_grant[r] != '0;
 
+    // The grant is one-hot over the reachable entries, so the beat is an
+    // AND-OR of those entries alone instead of a read by index of all 16
     always_comb begin
       port_dat_o[r] = '0;
-      if (lock_q[r]) begin
-        port_dat_o[r] = dat_i[owner_q[r]];
-      end else if (start_valid) begin
-        port_dat_o[r] = dat_i[start_index];
+      for (int e = 0; e < NumEntries; e++) begin
+        if (Reachable[e] && dat_grant[r][e]) begin
+          port_dat_o[r] |= dat_i[e];
+        end
       end
     end
 
+    `SLH_ASSERT(RequestsInPartition, ((rsp_req_i | dat_req_i) & on_port & ~Reachable) == '0)
+    `SLH_ASSERT(OneDataGrant, $onehot0(dat_grant[r]))
     `SLH_ASSERT(LockedOwnerKeepsSending, lock_q[r] |-> dat_req_i[owner_q[r]])
     `SLH_ASSERT(LockedOwnerOnPort, lock_q[r] |-> requester_i[owner_q[r]] == requester_t'(r))
     `SLH_ASSERT(

@@ -736,9 +736,9 @@ module tb_tracker;
     check(!filter_state[LineB].presence[3], "requester not added");
     cluster_mute[2] = 1'b0;
 
-    // A rewrite after a timeout finds its line evicted. Entry 4 times out on
+    // A rewrite after a timeout finds its line evicted. Entry 3 times out on
     // C, and entry 0's ReadShared of D allocates in the filter and evicts C,
-    // whose back-invalidation waits behind entry 4. Entry 4's rewrite then
+    // whose back-invalidation waits behind entry 3. Entry 3's rewrite then
     // allocates C again and evicts D in turn.
     filter_state.delete(LineA);
     filter_state[LineC] = '{cluster_mask_t'(4'b0100), 1'b1, 2};
@@ -757,7 +757,7 @@ module tb_tracker;
           if (round_valid && round.back_inval) bi_rounds++;
         end
       join_none
-      admit(entry_t'(4), requester_t'(1), OpReadUnique, LineC, txn_id_t'(8));
+      admit(entry_t'(3), requester_t'(1), OpReadUnique, LineC, txn_id_t'(8));
       repeat (4) @(posedge clk);
       admit(entry_t'(0), requester_t'(0), OpReadShared, LineD, txn_id_t'(9));
       wait_answer(1, txn_id_t'(8));
