@@ -210,6 +210,25 @@ synth-units-%:
 	  sta -no_init -no_splash -exit syn/units.tcl > $(BUILD_DIR)/synth/$*/units/units.log 2>&1 \
 	  || { tail -n 20 $(BUILD_DIR)/synth/$*/units/units.log; exit 1; }
 
+# One module alone, with its module levels kept, at the layout sizes unless
+# MODULE_PARAMS says otherwise (empty for a module without size parameters):
+# make synth-module MODULE=slh_tracker. Cells, registers and area by instance
+# are in $(BUILD_DIR)/synth/module/<module>/units.log.
+MODULE        ?= slh_tracker
+MODULE_PARAMS ?= $(SYNTH_PARAMS_layout)
+MODULE_DIR     = $(BUILD_DIR)/synth/module/$(MODULE)
+
+.PHONY: synth-module
+synth-module:
+	@$(call check_list,rtl/hn.f)
+	@mkdir -p $(MODULE_DIR)
+	@echo "synth $(MODULE) alone: log in $(MODULE_DIR)/synth.log"
+	@SYNTH_HIERARCHICAL=1 $(call synth_run,$(MODULE),rtl/hn.f,$(MODULE_DIR),$(MODULE_PARAMS)) \
+	  > $(MODULE_DIR)/synth.log 2>&1 || { tail -n 20 $(MODULE_DIR)/synth.log; exit 1; }
+	@STA_NETLIST=$(MODULE_DIR)/$(MODULE).v STA_TOP=$(MODULE) \
+	  sta -no_init -no_splash -exit syn/units.tcl > $(MODULE_DIR)/units.log 2>&1 \
+	  || { tail -n 20 $(MODULE_DIR)/units.log; exit 1; }
+
 tool-versions:
 	@$(TOOL_VERSIONS_CMD)
 	@verilator --version
