@@ -418,6 +418,88 @@ storage we watch the memory port's persist completions of requester 8 and
 match them by line, which is how a DRAM write error reaches the engine's
 error log.
 
+Tracker line storage
+~~~~~~~~~~~~~~~~~~~~
+
+Every tracker entry keeps its lines in registers (``slh_tracker_entry_data``).
+The own line collects the data that the transaction answers with or passes on,
+and the second line holds the port's write line or the line of a
+back-invalidation, never both. The byte mask says which bytes of the write
+line the port sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 33 33
+
+   * - Array (each entry)
+     - Bits, 16 entries
+     - Written
+     - Read
+   * - Own line (``u_data/data_q``)
+     - 8,192
+     - One beat of the own snoop round, from any of the 12 snoop data
+       lanes, or a whole line from the SLC, the write queue or the port
+       buffer bus (a passed line), or one DRAM beat. One of these per cycle.
+     - A beat per cycle by the requester's data channel, and whole by the
+       SLC data port, the write-queue port and the port buffer bus
+   * - Second line (``u_data/alt_q``)
+     - 8,192
+     - A whole line from the port buffer bus (the port's write line, or the
+       line a back-invalidation takes), or one beat of the
+       back-invalidation's round from any lane
+     - Whole, merged under the byte mask into the write line, or as it is
+       by a back-invalidation's SLC write, write-queue write or pass
+   * - Byte mask (``u_data/wmask_q``)
+     - 1,024
+     - With the port's write line
+     - With every read of the write line
+
+Each array is past the RAM wrapper's limit of 4,096 bits, but macros would
+not serve it, because of how it is used. The entries run side by side, so in
+one cycle up to 12 entries take a snoop beat, one more takes an SLC line, one
+a write-queue line, one a DRAM beat and one a passed line, while three
+others give out a whole line (SLC data port, write-queue port, pass) and up
+to nine give out a response beat. A macro has one or two ports, so a shared
+array would have to make these wait, and each wait would land in the snoop
+round, the pass or a response beat, all of which are in the bound. Banked by
+entry, a line that is read whole in one cycle takes eight
+``RM_IHPSG13_1P_64x64_c2`` with one of their 64 words used, which for the
+32 lines comes to 256 macros and about 12.9 mm², three times the whole
+tracker in registers (4.14 mm² in a synthesis of the tracker alone). A macro
+output would also have to be registered, one more cycle on every pass, SLC
+write and response beat. So the lines stay in registers, and we keep the
+logic around them small instead.
+
+Only the owner answers a snoop with data, so each of an entry's two rounds
+has at most one lane carrying its data in a cycle. Each entry therefore
+picks its own round's beat and its back-invalidation's beat from the 12
+lanes with a one-hot select on the lane's entry and round fields, and writes
+the 128-bit beat into its place in the line. We keep the lanes apart up to
+the entries because the three lanes of a cluster can all carry beats in one
+cycle (its own snoop data and two crossing replays), so merging them first
+would make a round wait. On the way out, each requester's data channel takes
+its beat only from the entries that the partition lets that requester hold
+(for example entries 2, 3 and the pool 13 to 15 for cluster 1), as an AND-OR
+over their grants, and never reads all 16.
+
+A synthesis of the tracker alone at the layout sizes (32 KiB SLC, 1,024-entry
+filter, ``make synth-module MODULE=slh_tracker``) shows the effect of these
+selects. Each row adds its change to the one above, and the area is
+standard-cell area at the slow corner.
+
+========================================= ============ ============ ==========
+Tracker alone (``slh_tracker``)           Cells        Registers    Area
+========================================= ============ ============ ==========
+Whole line built per lane, read by index  490,931      24,466       6.03 mm²
+One-hot beat select per round             347,016      24,466       4.42 mm²
+Response beat from the partition only     318,669      24,466       4.14 mm²
+========================================= ============ ============ ==========
+
+The worst slack that synthesis estimates for the tracker alone, with the
+port budgets of the SDC, is -0.07 ns in the first row and -0.17 ns in the
+last, both on paths from an entry's chain state to the port buffer index
+(``buf_index_o``), which these changes leave as they were.
+
 Port line storage
 ~~~~~~~~~~~~~~~~~
 
@@ -453,14 +535,6 @@ used.
      - A whole line in one cycle by the tracker's port buffer read, and beat
        by beat onto the snoop data channel when a snoop crosses the
        write-back
-   * - Cluster port buffer output (``u_wb/buf_data_o``)
-     - 512
-     - The line that the tracker reads
-     - By the tracker in the next cycle
-   * - Cluster port deferred snoop beats (``u_wb/u_defer``)
-     - 548
-     - A snoop data beat with its tag, while a crossing replays its line
-     - In order, as soon as the replay is over
 
 Macros would not pay for these arrays even above the wrapper's limit. The
 kit's smallest macros have 64 words, and they are at most 64 bits wide (32
@@ -477,14 +551,24 @@ with four of their 64 words used), and a single-port macro could not take a
 W beat in the cycle of the tracker's read. The same holds for the cluster
 port's write-back lines, which the tracker also reads whole.
 
-The IO port does not copy the line that the tracker reads into an output
-register. It registers the index of the buffer and drives the port buffer
+Neither port copies the line that the tracker reads into an output
+register. Each registers the index of the buffer and drives the port buffer
 bus from the buffer itself in the next cycle, when the tracker takes the
-line. The read frees the buffer, but a W beat writes into it at the end of
-that cycle at the earliest, so the line is still whole when it is taken.
-The tracker sees the same line in the same cycle as with an output
-register, and the port keeps two bits of index instead of 576 bits of line
-and strobes.
+line. The read frees the buffer, but a W beat or a new write-back writes
+into it at the end of that cycle at the earliest, so the line is still
+whole when it is taken (the cluster port asserts this as
+``read_line_not_written``). The tracker sees the same line in the same
+cycle as with an output register, and the ports keep one or two bits of
+index instead of 576 bits of line and strobes in an IO port and 512 bits of
+line in a cluster port. In a synthesis of the cluster port alone the copy
+was worth this much:
+
+=========================================== ========== ========== ==========
+Cluster port alone (``slh_cluster_port``)   Cells      Registers  Area
+=========================================== ========== ========== ==========
+Buffer line copied into an output register  15,519     3,460      0.276 mm²
+Buffer line driven by a registered index    14,322     2,949      0.245 mm²
+=========================================== ========== ========== ==========
 
 Examples
 --------
