@@ -668,6 +668,7 @@ module slh_tracker
   op_e         [NumEntries-1:0] entry_op;
   entry_mask_t                  entry_broken;
   logic                         contract_broken;
+  logic                         queue_late;
 
 `ifdef SLH_ASSERTS_ON
   always_comb begin
@@ -702,6 +703,12 @@ module slh_tracker
 
   assign contract_broken = entry_broken != '0;
 
+  // The write queue has room for every victim while DRAM answers writes
+  // within the controller's write rule, so a victim that waits for room
+  // means that rule is broken. The latency checks are excused from then on,
+  // as for a late snoop.
+  assign queue_late = victim_valid_i && !victim_ready_i;
+
   // Entries
   for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
     slh_tracker_entry #(
@@ -724,6 +731,7 @@ module slh_tracker
         .bi_urgent_i        (bi_urgent[e]),
         .bi_inherit_i       (bi_inherit[e]),
         .seen_i             (adm_seen),
+        .queue_late_i       (queue_late),
         .contract_broken_i  (contract_broken),
         .broken_o           (entry_broken[e]),
         .op_o               (entry_op[e]),

@@ -7,10 +7,11 @@
 // entry back behind a back-invalidation, which is a term of its own. The
 // whole latency of the transaction is checked too, against the bound for the
 // chain it found ahead of it.
-// Terms that rest on a contract (snoop, DRAM read in time and without error)
-// are not checked for a transaction that saw that contract broken. A missing
-// CompAck is no exception, because its timer ends the hold in the cycle an
-// in-time CompAck would. Only simulation builds count.
+// Terms that rest on a contract (snoop, DRAM read in time and without error,
+// room in the write queue) are not checked for a transaction that saw that
+// contract broken. A missing CompAck is no exception, because its timer ends
+// the hold in the cycle an in-time CompAck would. Only simulation builds
+// count.
 `include "slh_assert.svh"
 
 module slh_tracker_entry_terms
@@ -51,6 +52,7 @@ module slh_tracker_entry_terms
     input logic snoop_late_i,
     input logic dram_error_i,
     input logic dram_late_i,
+    input logic queue_late_i,
     input logic compack_miss_i,
 
     // Whole transaction: what it found ahead at admission, a later
@@ -119,7 +121,7 @@ module slh_tracker_entry_terms
         service_open_q <= 1'b0;
         hold_open_q <= 1'b0;
       end
-      if (snoop_late_i || dram_error_i || dram_late_i) begin
+      if (snoop_late_i || dram_error_i || dram_late_i || queue_late_i) begin
         broken_q <= 1'b1;
       end
       if (release_start) begin
@@ -174,7 +176,7 @@ module slh_tracker_entry_terms
       end else if (bi_open_q) begin
         bi_q <= bi_q + 1'b1;
       end
-      if (bi_done_i && bi_late_i) begin
+      if ((bi_done_i && bi_late_i) || queue_late_i) begin
         bi_broken_q <= 1'b1;
       end
       if (bi_open_q && !bi_claim_i) begin
@@ -218,8 +220,9 @@ module slh_tracker_entry_terms
 
   // A broken contract marks the entry until its next admission, so that the
   // entries behind it are excused for as long as it can still hold them
-  assign broken_now = snoop_late_i || dram_error_i || dram_late_i || (bi_done_i && bi_late_i);
-  assign broken_o   = broken_now || contract_broken_q;
+  assign broken_now = snoop_late_i || dram_error_i || dram_late_i || queue_late_i ||
+      (bi_done_i && bi_late_i);
+  assign broken_o = broken_now || contract_broken_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -313,6 +316,7 @@ module slh_tracker_entry_terms
     snoop_late_i,
     dram_error_i,
     dram_late_i,
+    queue_late_i,
     compack_miss_i,
     seen_i,
     restart_i,
