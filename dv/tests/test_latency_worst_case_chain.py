@@ -52,7 +52,7 @@ ALL_CLUSTERS_TWO = 0xAA
 
 # Contract and structure figures (latency bound section)
 LOOKUP, SNOOP_ROUND, DRAM_READ, SLC_READ, RESPONSE, COMPACK, WRITE = 3, 32, 46, 4, 2, 5, 5
-VICTIM_PATH, ADMISSION, URGENT_RUN, ENTRIES = 6, 2, 8, 16
+VICTIM_PATH, ADMISSION, URGENT_RUN = 6, 2, 8
 LOOKUP_GRANT, DRAM_GRANT, BUFFER_READ, PASS, VICTIM_CLAIM = 1, 2, 1, 2, 2
 # Turn cycles on one chain entry's critical path and on a back-invalidation's
 ENTRY_TURNS, BACK_INVAL_TURNS = 7, 4
@@ -93,27 +93,24 @@ def cluster_read_bound(slot_gap):
     dram = DRAM_GRANT + DRAM_READ - SNOOP_ROUND
     chain = len(PREDECESSORS) + 1
     older = 4 * TC_LIMIT + 4 + 1 - 1
-    # Grant cycles per resource: buffer, lookup, round, SLC, DRAM address, write queue
-    off_chain = (3, 5, 3, 6, 2, 3)
-    on_chain = (1, 2, 2, 5, 0, 2)
+    # Grant cycles per resource: buffer, lookup, round, SLC, DRAM address,
+    # write queue. At the SLC data port an older transaction also brings the
+    # victim read of its fill, two victim reads that take its key as a
+    # waiter, and the victim read of the entry whose back-invalidation it
+    # waits for.
+    off_chain = (3, 5, 3, 10, 2, 3)
+    on_chain = (1, 2, 2, 6, 0, 2)
     own_back = (0, 1, 1, 1, 0, 1)
     grants = [(older - chain) * x + chain * y + z for x, y, z in zip(off_chain, on_chain, own_back)]
-    # The SLC data port's turns also fall among the victim reads
     fractions = [g // URGENT_RUN for g in grants]
-    fractions[3] = 0
     fractions[4] = (grants[4] // DRAM_GRANT) // URGENT_RUN * DRAM_GRANT
     turns = (chain + 1) * ENTRY_TURNS + BACK_INVAL_TURNS + sum(fractions)
     after = (ADMISSION + len(PREDECESSORS) * hold + engine_hold + back_invalidation + service + reads * dram
              + (chain + 2) * VICTIM_CLAIM + sum(grants) + turns)
-    victims = 0
-    for _ in range(16):
-        slc_turns = (grants[3] + victims) // URGENT_RUN
-        victims = ENTRIES - 1 + (after + victims + slc_turns) // SLOT_CYCLES
-    victims += (grants[3] + victims) // URGENT_RUN
     wait = SLOT_CYCLES * slot_gap - 1
     terms = {"W": wait, "A": ADMISSION, "P": len(PREDECESSORS), "H": hold, "Hm": engine_hold,
-             "B": back_invalidation, "S": service, "D": reads * dram, "interference": sum(grants) + turns + victims}
-    return wait + after + victims, terms
+             "B": back_invalidation, "S": service, "D": reads * dram, "interference": sum(grants) + turns}
+    return wait + after, terms
 
 
 @cocotb.test()

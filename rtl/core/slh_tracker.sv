@@ -472,25 +472,24 @@ module slh_tracker
   assign round_o = round_arb_index[0] ? bi_round[round_arb_index[RoundIndexWidth-1:1]] :
       round[round_arb_index[RoundIndexWidth-1:1]];
 
-  // SLC data requests. Every victim read is time critical and ahead of every
-  // other access, oldest first among themselves, because a read of the victim
-  // line waits until it is in the buffer. The ages of the victim reads form
-  // the lower half of the age order here. While an entry holds a
-  // back-invalidation, its accesses take the more urgent of its own key and
-  // the back-invalidation's, because its own SLC read goes before the dirty
-  // line's write and would otherwise hold that write at the entry's class.
-  // The data banks refuse a victim read only while the victim buffer is full,
-  // and a refused winner would hold every other access, so victim reads sit
-  // out from a refusal until the buffer drains.
-  localparam int unsigned SlcAges = 2 * NumEntries;
-
-  typedef logic [SlcAges-1:0] slc_age_t;
-
+  // SLC data requests. Every access goes in class and age order. A victim
+  // read takes the most urgent of its entry's key, the key of the oldest
+  // entry waiting for the victim line and, while the entry holds a
+  // back-invalidation, that one's key, because the waiters and the dirty
+  // line's write both sit behind it. The entry's other accesses take the more
+  // urgent of its own key and the back-invalidation's, because its own SLC
+  // read goes before the dirty line's write. The data banks refuse a victim
+  // read only while the victim buffer is full, and a refused winner would
+  // hold every other access, so victim reads sit out from a refusal until the
+  // buffer drains.
+  entry_mask_t [NumEntries-1:0] sv_waiters;
+  entry_mask_t [NumEntries-1:0] sv_heir;
+  entry_mask_t                  sv_heir_urgent;
+  entry_mask_t                  sv_heir_ahead;
   entry_mask_t                  slc_victim;
   entry_mask_t                  slc_bi_ahead;
   entry_mask_t                  slc_urgent;
-  slc_age_t    [NumEntries-1:0] slc_age;
-  slc_age_t    [   SlcAges-1:0] slc_older;
+  entry_mask_t [NumEntries-1:0] slc_age;
   entry_mask_t                  slc_arb_req;
   entry_mask_t                  slc_arb_grant;
   entry_t                       slc_arb_index;
@@ -498,25 +497,48 @@ module slh_tracker
   logic                         victim_pop;
   logic                         victim_full_q;
 
+  // Key a is ahead of key b: more urgent, or of the class and older
+  function automatic logic key_ahead(logic urgent_a, entry_mask_t age_a, logic urgent_b,
+                                     entry_mask_t age_b, entry_mask_t [NumEntries-1:0] order);
+    logic earlier;
+    earlier = 1'b0;
+    for (int x = 0; x < NumEntries; x++) begin
+      if (age_a[x]) begin
+        earlier |= (order[x] & age_b) != '0;
+      end
+    end
+    return (urgent_a && !urgent_b) || ((urgent_a == urgent_b) && earlier);
+  endfunction
+
+  for (genvar a = 0; a < NumEntries; a++) begin : gen_victim_heir
+    always_comb begin
+      for (int w = 0; w < NumEntries; w++) begin
+        sv_heir[a][w] = sv_waiters[a][w] &&
+            ((sv_waiters[a] & ~older[w]) == (entry_mask_t'(1) << w));
+      end
+      sv_heir_urgent[a] = (sv_heir[a] & own_urgent) != '0;
+      sv_heir_ahead[a] = (sv_heir[a] != '0) &&
+          key_ahead(sv_heir_urgent[a], sv_heir[a], own_urgent[a], own_age[a], older);
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       slc_victim[e] = slc[e].access == SlcReadToVictim;
-      slc_bi_ahead[e] = bi_claim[e] && ((bi_urgent[e] && !own_urgent[e]) ||
-          ((bi_urgent[e] == own_urgent[e]) && ((older[e] & bi_age[e]) == '0)));
-      if (slc_victim[e]) begin
-        slc_urgent[e] = 1'b1;
-        slc_age[e] = {entry_mask_t'(0), own_age[e]};
-      end else if (slc_bi_ahead[e]) begin
-        slc_urgent[e] = bi_urgent[e];
-        slc_age[e] = {bi_age[e], entry_mask_t'(0)};
-      end else begin
-        slc_urgent[e] = own_urgent[e];
-        slc_age[e] = {own_age[e], entry_mask_t'(0)};
+      slc_bi_ahead[e] = bi_claim[e] &&
+          key_ahead(bi_urgent[e], bi_age[e], own_urgent[e], own_age[e], older);
+      slc_urgent[e] = own_urgent[e];
+      slc_age[e] = own_age[e];
+      if (slc_victim[e] && sv_heir_ahead[e]) begin
+        slc_urgent[e] = sv_heir_urgent[e];
+        slc_age[e] = sv_heir[e];
       end
-    end
-    for (int a = 0; a < NumEntries; a++) begin
-      slc_older[a] = {{NumEntries{1'b1}}, older[a]};
-      slc_older[NumEntries+a] = {older[a], entry_mask_t'(0)};
+      if (slc_bi_ahead[e] && key_ahead(
+              bi_urgent[e], bi_age[e], slc_urgent[e], slc_age[e], older
+          )) begin
+        slc_urgent[e] = bi_urgent[e];
+        slc_age[e] = bi_age[e];
+      end
     end
   end
 
@@ -535,7 +557,7 @@ module slh_tracker
 
   slh_class_arb #(
       .NUM_REQ (NumEntries),
-      .NUM_AGES(SlcAges),
+      .NUM_AGES(NumEntries),
       .TURN    (BestEffortTurn)
   ) u_slc_arb (
       .clk_i        (clk_i),
@@ -543,7 +565,7 @@ module slh_tracker
       .req_i        (slc_arb_req),
       .urgent_i     (slc_urgent),
       .age_i        (slc_age),
-      .older_i      (slc_older),
+      .older_i      (older),
       .advance_i    (slc_req_ready_i),
       .grant_o      (slc_arb_grant),
       .grant_index_o(slc_arb_index),
@@ -856,7 +878,8 @@ module slh_tracker
       .successor_o      (successor),
       .bi_released_o    (bi_released),
       .waiting_o        (waiting_o),
-      .bi_waiters_o     (bi_waiters)
+      .bi_waiters_o     (bi_waiters),
+      .sv_waiters_o     (sv_waiters)
   );
 
   // Responses
@@ -956,7 +979,7 @@ module slh_tracker
   localparam int unsigned Others = NumEntries - 1;
   localparam int unsigned UrgentLookupLimit = urgent_grants(Others * 32'(Uses.entry));
   localparam int unsigned UrgentRoundLimit = urgent_grants(Others * 32'(Uses.round));
-  localparam int unsigned UrgentSlcLimit = urgent_slc_grants(Others * 32'(Uses.slc));
+  localparam int unsigned UrgentSlcLimit = urgent_grants(Others * 32'(Uses.slc));
   localparam int unsigned UrgentWriteLimit = urgent_grants(Others * 32'(Uses.write));
   localparam int unsigned UrgentBufferLimit = urgent_grants(Others * 32'(Uses.buffer));
   localparam int unsigned RelaxedLookupLimit = relaxed_grants(Others * 32'(Uses.entry), 1'b1);
@@ -978,7 +1001,7 @@ module slh_tracker
   logic        [ NumRounds-1:0] round_urgent_q;
   entry_mask_t [ NumRounds-1:0] round_age_q;
   entry_mask_t                  slc_urgent_q;
-  slc_age_t    [NumEntries-1:0] slc_age_q;
+  entry_mask_t [NumEntries-1:0] slc_age_q;
   entry_mask_t                  mem_urgent_q;
   entry_mask_t [NumEntries-1:0] mem_age_q;
   wait_t       [NumEntries-1:0] lookup_wait_q;
@@ -1212,26 +1235,45 @@ module slh_tracker
     end
   end
 
-  // At the SLC data port victim reads go first, so only a best-effort turn
-  // passes one, and among the rest the order is the port's own
-  logic slc_passed;
-  logic slc_victim_passed;
+  // At the SLC data port a victim read goes in the order of the key it
+  // carries. That key is its entry's own, a waiter's or the entry's
+  // back-invalidation's, and never behind any of them.
+  logic        slc_passed;
+  entry_mask_t slc_victim_behind;
+  entry_mask_t slc_victim_foreign;
 
   always_comb begin
     slc_passed = 1'b0;
     for (int y = 0; y < NumEntries; y++) begin
-      for (int a = 0; a < SlcAges; a++) begin
-        slc_passed |= slc_arb_valid && slc_arb_req[y] &&
-            (slc_urgent[y] == slc_urgent[slc_arb_index]) && slc_age[y][a] &&
-            ((slc_older[a] & slc_age[slc_arb_index]) != '0);
-      end
+      slc_passed |= slc_arb_valid && slc_arb_req[y] &&
+          (slc_urgent[y] == slc_urgent[slc_arb_index]) &&
+          age_before(slc_age[y], slc_age[slc_arb_index], older);
     end
-    slc_victim_passed = slc_arb_valid && ((slc_arb_req & slc_victim) != '0) &&
-        !slc_victim[slc_arb_index] && slc_urgent[slc_arb_index];
+    for (int a = 0; a < NumEntries; a++) begin
+      slc_victim_behind[a] = key_ahead(own_urgent[a], own_age[a], slc_urgent[a], slc_age[a], older)
+          || (bi_claim[a] && key_ahead(bi_urgent[a], bi_age[a], slc_urgent[a], slc_age[a], older));
+      slc_victim_foreign[a] = !((slc_urgent[a] == own_urgent[a]) && (slc_age[a] == own_age[a])) &&
+          !(bi_claim[a] && (slc_urgent[a] == bi_urgent[a]) && (slc_age[a] == bi_age[a]));
+      for (int w = 0; w < NumEntries; w++) begin
+        if (sv_waiters[a][w]) begin
+          slc_victim_behind[a] |= key_ahead(
+              own_urgent[w], own_age[w], slc_urgent[a], slc_age[a], older
+          );
+          if ((slc_urgent[a] == own_urgent[w]) && (slc_age[a] == own_age[w])) begin
+            slc_victim_foreign[a] = 1'b0;
+          end
+        end
+      end
+      slc_victim_behind[a] &= slc_req[a] && slc_victim[a];
+      slc_victim_foreign[a] &= slc_req[a] && slc_victim[a];
+    end
   end
 
   `SLH_ASSERT(SlcOldestOfClass, !slc_passed)
-  `SLH_ASSERT(SlcVictimReadFirst, !slc_victim_passed)
+  `SLH_ASSERT(SlcVictimReadKeyOfWaiters, (slc_victim_behind | slc_victim_foreign) == '0)
+  `SLH_COVER(SlcVictimReadRaised, (slc_req & slc_victim & sv_heir_ahead) != '0)
+  `SLH_COVER(SlcVictimReadBackInvalKey,
+             (slc_req & slc_victim & slc_bi_ahead & ~sv_heir_ahead) != '0)
   `SLH_ASSERT(LookupOldestOfClass, !lookup_passed)
   `SLH_ASSERT(WriteOldestOfClass, !mem_passed)
   `SLH_ASSERT(BufferOldestOfClass, !buf_passed)

@@ -51,8 +51,10 @@ module slh_tracker_chain
     output logic [NumEntries-1:0] successor_o,
     output logic [NumEntries-1:0] bi_released_o,
     output logic [NumEntries-1:0] waiting_o,
-    // Row a lists the entries waiting for the back-invalidation of a
-    output logic [NumEntries-1:0][NumEntries-1:0] bi_waiters_o
+    // Row a lists the entries waiting for the back-invalidation of a, or for
+    // the SLC victim that a reads out
+    output logic [NumEntries-1:0][NumEntries-1:0] bi_waiters_o,
+    output logic [NumEntries-1:0][NumEntries-1:0] sv_waiters_o
 );
 
   // Row e lists the entries that e waits for, by the kind of claim
@@ -185,6 +187,7 @@ module slh_tracker_chain
     for (int a = 0; a < NumEntries; a++) begin
       for (int e = 0; e < NumEntries; e++) begin
         bi_waiters_o[a][e] = bi_claim_i[a] && own_claim_i[e] && wait_bi_q[e][a];
+        sv_waiters_o[a][e] = sv_claim_i[a] && own_claim_i[e] && wait_sv_q[e][a];
       end
     end
   end

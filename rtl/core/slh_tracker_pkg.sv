@@ -75,7 +75,7 @@ package slh_tracker_pkg;
   // The write queue never refuses a line, so a tracker write waits for its
   // grant and, while a victim of its line is still on the way from the SLC,
   // for the two read stages and four buffer slots ahead of it. A victim read
-  // waits only for its SLC grant and the accept cycle.
+  // waits for its SLC grant and the accept cycle.
   localparam int unsigned WriteGrantCycles = 1;
   localparam int unsigned WriteVictimCycles = 6;
   localparam int unsigned VictimAcceptCycles = 1;
@@ -109,21 +109,28 @@ package slh_tracker_pkg;
     logic [15:0] slc;
     logic [15:0] read;
     logic [15:0] write;
+    logic [15:0] victim;
   } grants_t;
 
   // Requests that one transaction makes at a resource while every contract
   // holds. Lookups: the access, an access retried behind a back-invalidation
-  // and the drop of an unused way. SLC: a read and a write, beside the victim
-  // read, which has a lane of its own. A back-invalidation adds one round,
-  // one SLC lookup and one write into the SLC or the write queue, and its
-  // pass to the first entry behind goes on the port buffer bus with the key
-  // of the oldest waiter. While a
+  // and the drop of an unused way. SLC: a read, a write and the victim read of
+  // its fill. A back-invalidation adds one round, one SLC lookup and one write
+  // into the SLC or the write queue, and its pass to the first entry behind
+  // goes on the port buffer bus with the key of the oldest waiter. While a
   // back-invalidation has a waiter's key that is ahead of its entry's own,
-  // the entry's own SLC accesses go with that key, because they sit ahead of
-  // the dirty line's write in the entry's request.
+  // the entry's own SLC accesses, its victim read included, go with that key,
+  // because they sit ahead of the dirty line's write in the entry's request.
+  // A transaction that waits for the victim read of its line gives that read
+  // its key. We charge two such reads to each transaction: the eviction of
+  // the copy of its line that was in the SLC when the latency began, and the
+  // eviction of the copy that its own fill brought in, because every other
+  // copy of a line in the SLC comes from a fill by an older entry on it.
   localparam int unsigned OwnLookups = 3;
   localparam int unsigned OwnRounds = 1;
   localparam int unsigned OwnSlcAccesses = 2;
+  localparam int unsigned OwnVictimReads = 1;
+  localparam int unsigned InheritedVictimReads = 2;
   localparam int unsigned OwnWrites = 1;
   localparam int unsigned BackInvalLookups = 1;
   localparam int unsigned BackInvalRounds = 1;
@@ -150,7 +157,8 @@ package slh_tracker_pkg;
     uses.entry = 8'(OwnLookups + 2 * back_inval * BackInvalLookups);
     uses.buffer = 8'(1 + back_inval * BackInvalPasses);
     uses.round = 8'(OwnRounds + 2 * back_inval * BackInvalRounds);
-    uses.slc = 8'(OwnSlcAccesses + back_inval * (2 * BackInvalSlcAccesses + OwnSlcAccesses));
+    uses.slc = 8'(OwnSlcAccesses + OwnVictimReads + InheritedVictimReads +
+                  back_inval * (2 * BackInvalSlcAccesses + OwnSlcAccesses + OwnVictimReads));
     uses.read = 8'd1;
     uses.write = 8'(OwnWrites + 2 * back_inval * BackInvalWrites);
     return uses;
@@ -175,21 +183,6 @@ package slh_tracker_pkg;
   // before its own, where any request can be time critical
   function automatic int unsigned relaxed_grants(int unsigned others, logic any_urgent);
     return any_urgent ? (BestEffortTurn + 1) * (others + 1) - 1 : others;
-  endfunction
-
-  // Time-critical grants ahead at the SLC data port. Every victim read goes
-  // first: one of each other entry and one of every transaction admitted
-  // while the request waits, at most one per slot, so the wait is the
-  // smallest W with W = n + turns and n = older + 16 + W / 8.
-  function automatic int unsigned urgent_slc_grants(int unsigned older);
-    int unsigned wait_grants;
-    int unsigned ahead;
-    wait_grants = 0;
-    for (int step = 0; step < 16; step++) begin
-      ahead = older + NumEntries + wait_grants / SlotCycles;
-      wait_grants = urgent_grants(ahead);
-    end
-    return wait_grants;
   endfunction
 
   // Entries a requester can hold: its reserved entries and the pool
@@ -267,7 +260,7 @@ package slh_tracker_pkg;
     // Hold paths after settling: victim read then SLC write, a write-queue
     // write, the drop of an unused way, and the pass of the line to the entry
     // behind, which the buffer bus grants in the class of the offering entry
-    victim_path = lookup_wait + LookupCycles + urgent_grants(NumEntries - 1) + VictimAcceptCycles;
+    victim_path = lookup_wait + LookupCycles + 32'(grants.victim) + VictimAcceptCycles;
     hold = service_write + 32'(compack_timeout) + CompAckPathCycles;
     hold = longer(hold, longer(settled_write, victim_path) + 32'(grants.slc) + SnoopWriteCycles);
     hold = longer(hold, settled_write + write_wait + SnoopWriteCycles);
@@ -303,10 +296,12 @@ package slh_tracker_pkg;
   // Grants ahead at each resource under time-critical-then-oldest order. A
   // time-critical request waits for the uses of every older time-critical
   // transaction (at most uT - 1 of them, with the back-invalidations they
-  // start or give their key to), the victim reads at the SLC data port and
-  // the best-effort turns. A best-effort request waits for the uses of every
-  // older best-effort transaction (at most one per other entry), with a run
-  // of time-critical grants before each, where time-critical work can exist.
+  // start or give their key to and the victim reads they give their key to)
+  // and the best-effort turns. A best-effort request waits for the uses of
+  // every older best-effort transaction (at most one per other entry), with
+  // a run of time-critical grants before each, where time-critical work can
+  // exist. A best-effort victim read can take a waiter's time-critical key
+  // part way through its wait, so it can meet both waits.
   function automatic term_limits_t term_limits(
       build_e build, requester_t requester, logic [7:0] snoop_timeout, logic [7:0] compack_timeout,
       requester_mask_t urgent_hosts, tc_entries_t tc_entries);
@@ -317,6 +312,7 @@ package slh_tracker_pkg;
     int unsigned  own_lines;
     int unsigned  channel_entries;
     logic         any_urgent;
+    int unsigned  urgent_slc;
     grants_t      grants;
 
     transactions = 0;
@@ -332,24 +328,25 @@ package slh_tracker_pkg;
     grants.entry = 16'(urgent_grants(older * 32'(uses.entry)));
     grants.buffer = 16'(urgent_grants(older * 32'(uses.buffer)));
     grants.round = 16'(urgent_grants(older * 32'(uses.round)));
-    grants.slc = 16'(urgent_slc_grants(older * 32'(uses.slc)));
+    grants.slc = 16'(urgent_grants(older * 32'(uses.slc)));
     grants.read = 16'(urgent_grants(older * 32'(uses.read)));
     grants.write = 16'(urgent_grants(older * 32'(uses.write)));
+    grants.victim = grants.slc;
+    urgent_slc = 32'(grants.slc);
     limits.urgent = class_terms(channel_cycles(channel_entries, own_lines, 1'b1), snoop_timeout,
                                 compack_timeout, grants);
     limits.urgent_back_inval = back_inval_term(snoop_timeout, 32'(grants.round), 32'(grants.entry),
                                                32'(grants.buffer), 32'(grants.slc),
                                                32'(grants.write));
 
-    // Victim reads make time-critical turns at the SLC data port in any
-    // region table
     older = NumEntries - 1;
     grants.entry = 16'(relaxed_grants(older * 32'(uses.entry), any_urgent));
     grants.buffer = 16'(relaxed_grants(older * 32'(uses.buffer), any_urgent));
     grants.round = 16'(relaxed_grants(older * 32'(uses.round), any_urgent));
-    grants.slc = 16'(relaxed_grants(older * 32'(uses.slc), 1'b1));
+    grants.slc = 16'(relaxed_grants(older * 32'(uses.slc), any_urgent));
     grants.read = 16'(relaxed_grants(older * 32'(uses.read), any_urgent));
     grants.write = 16'(relaxed_grants(older * 32'(uses.write), any_urgent));
+    grants.victim = 16'(32'(grants.slc) + (any_urgent ? urgent_slc : 0));
     limits.relaxed = class_terms(channel_cycles(channel_entries, own_lines, 1'b0), snoop_timeout,
                                  compack_timeout, grants);
     limits.relaxed_back_inval = back_inval_term(snoop_timeout, 32'(grants.round), 32'(grants.entry),
@@ -451,7 +448,7 @@ package slh_tracker_pkg;
     cost.buffer = 8'(back_inval * BackInvalPasses);
     cost.lookup = 8'(2 * back_inval * BackInvalLookups);
     cost.round = 8'(2 * back_inval * BackInvalRounds);
-    cost.slc = 8'(1 + back_inval * (2 * BackInvalSlcAccesses + OwnSlcAccesses));
+    cost.slc = 8'(1 + back_inval * (2 * BackInvalSlcAccesses + OwnSlcAccesses + OwnVictimReads));
     cost.read = 8'd0;
     cost.write = 8'(2 * back_inval * BackInvalWrites);
     return cost;
@@ -474,18 +471,16 @@ package slh_tracker_pkg;
         32'(cost.read) + 32'(cost.write);
   endfunction
 
-  // Best-effort turns that fall among n time-critical grants at each resource
-  // but the SLC data port, whose victim reads count too
-  // The SLC field is left out here, so its bits are unused
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Best-effort turns that fall among the time-critical grants at each
+  // resource
   function automatic int unsigned cost_turns(cost_t cost);
     return ((32'(cost.buffer) >> BestEffortTurnShift) +
             (32'(cost.lookup) >> BestEffortTurnShift) +
             (32'(cost.round) >> BestEffortTurnShift) +
+            (32'(cost.slc) >> BestEffortTurnShift) +
             ((32'(cost.read) / DramGrantCycles) >> BestEffortTurnShift) * DramGrantCycles +
             (32'(cost.write) >> BestEffortTurnShift));
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic cost_t cost_scaled(cost_t cost, int unsigned count);
     cost_t scaled;
@@ -558,7 +553,6 @@ package slh_tracker_pkg;
     int unsigned reads;
     int unsigned base;
     int unsigned turns;
-    int unsigned victims;
 
     longest = 0;
     for (int r = 0; r < NumRequesters; r++) begin
@@ -634,18 +628,9 @@ package slh_tracker_pkg;
     turns = (chain + 1) * EntryTurnCycles + (seen.back_inval ? BackInvalTurnCycles : 0);
     if (urgent) begin
       base += cost_sum(interference) + turns + cost_turns(interference);
-      // Every victim read goes first at the SLC data port: one of each other
-      // entry and one of each transaction admitted while we are in flight.
-      // They also run up the time-critical grants before a turn there.
-      victims = 0;
-      for (int step = 0; step < 16; step++) begin
-        victims = (NumEntries - 1) +
-            (base + victims + ((32'(interference.slc) + victims) >> BestEffortTurnShift)) / SlotCycles;
-      end
-      base += victims + ((32'(interference.slc) + victims) >> BestEffortTurnShift);
     end else begin
-      // A run of time-critical grants, victim reads included, before every
-      // best-effort grant ahead of ours and before each of our own
+      // A run of time-critical grants before every best-effort grant ahead of
+      // ours and before each of our own
       base += (BestEffortTurn + 1) * cost_sum(interference) + BestEffortTurn * turns;
     end
     return term_t'(base);

@@ -133,8 +133,10 @@ class Uses:
     holds (Arbitration after admission, Grants ahead): its own, those of the
     back-invalidation it starts, and those of one back-invalidation it gives
     its key to as the oldest waiter, with the starting entry's own SLC
-    accesses that go with that key. The pass of a back-invalidation's line
-    to the entry behind it has the oldest waiter's key."""
+    accesses and victim read that go with that key. The pass of a
+    back-invalidation's line to the entry behind it has the oldest waiter's
+    key. At the SLC data port it also gives its key to two victim reads of
+    its own line."""
     buffer: int
     lookup: int
     round: int
@@ -144,13 +146,14 @@ class Uses:
 
 
 def transaction_uses(build=HN):
-    if not build.cluster_entries:
-        return Uses(buffer=1, lookup=3, round=1, slc=2, address=1, queue=1)
-    # Own: buffer read, access, retried access, drop; one round; SLC read and
-    # write; one write. Started back-invalidation: one of each. Inherited: one
-    # of each, the pass of its line, and two SLC accesses of the starting
+    # Own: buffer read, access, retried access, drop; one round; SLC read,
+    # write and victim read, and two victim reads that wait for it; one write.
+    # Started back-invalidation: one of each. Inherited: one of each, the pass
+    # of its line, and the SLC read, write and victim read of the starting
     # entry.
-    return Uses(buffer=1 + 1, lookup=3 + 1 + 1, round=1 + 1 + 1, slc=2 + 1 + (1 + 2), address=1,
+    if not build.cluster_entries:
+        return Uses(buffer=1, lookup=3, round=1, slc=2 + 1 + 2, address=1, queue=1)
+    return Uses(buffer=1 + 1, lookup=3 + 1 + 1, round=1 + 1 + 1, slc=2 + 1 + 2 + 1 + (1 + 3), address=1,
                 queue=1 + 1 + 1)
 
 
@@ -187,44 +190,33 @@ def relaxed_wait(ahead, any_urgent, terms=TERMS):
     return (terms.urgent_run + 1) * (ahead + 1) - 1 if any_urgent else ahead
 
 
-def urgent_slc_wait(ahead, terms=TERMS):
-    """The smallest W with W = n + b(n) and n = ahead + 16 + W // 8: every
-    victim read goes first, one of each other entry and one of each
-    transaction admitted during the wait, at most one a slot."""
-    wait = 0
-    while True:
-        following = urgent_wait(ahead + NUM_ENTRIES + wait // SLOT_CYCLES, terms)
-        if following == wait:
-            return wait
-        wait = following
-
-
 def class_waits(urgent, regions, build=HN, terms=TERMS, tc_entries=None):
     """The waits of one class at the shared resources (Waits of each
     class) under time-critical-then-oldest order. A time-critical request
     waits for the uses of the other uT - 1 time-critical transactions, which
     can all be older. A best-effort request waits for the uses of every
     other entry's transaction, with a run of time-critical grants before each
-    where time-critical work can exist. Every victim read is time critical.
-    A tracker write also waits for a victim of its own line still in the
-    victim path."""
+    where time-critical work can exist. A victim read waits in the order of
+    its key, and a best-effort one can take a waiter's time-critical key part
+    way through, so it can meet both waits. A tracker write also waits for a
+    victim of its own line still in the victim path."""
     uses = transaction_uses(build)
     transactions = time_critical_transactions(regions, build, tc_entries)
-    victim = urgent_wait(NUM_ENTRIES - 1, terms) + 1
+    urgent_slc = urgent_wait(max(transactions - 1, 0) * uses.slc, terms)
     if urgent:
         older = max(transactions - 1, 0)
         return Waits(urgent_wait(older * uses.buffer, terms), urgent_wait(older * uses.lookup, terms) + 1,
-                     urgent_wait(older * uses.round, terms), urgent_slc_wait(older * uses.slc, terms),
+                     urgent_wait(older * uses.round, terms), urgent_slc,
                      2 * (urgent_wait(older * uses.address, terms) + 1),
-                     urgent_wait(older * uses.queue, terms) + terms.victim_path, victim)
+                     urgent_wait(older * uses.queue, terms) + terms.victim_path, urgent_slc + 1)
     older = NUM_ENTRIES - 1
     any_urgent = transactions > 0
 
     def grants(per_transaction):
         return relaxed_wait(older * per_transaction, any_urgent, terms)
-    return Waits(grants(uses.buffer), grants(uses.lookup) + 1, grants(uses.round),
-                 relaxed_wait(older * uses.slc, True, terms), 2 * (grants(uses.address) + 1),
-                 grants(uses.queue) + terms.victim_path, victim)
+    return Waits(grants(uses.buffer), grants(uses.lookup) + 1, grants(uses.round), grants(uses.slc),
+                 2 * (grants(uses.address) + 1), grants(uses.queue) + terms.victim_path,
+                 grants(uses.slc) + (urgent_slc if any_urgent else 0) + 1)
 
 
 def channel_wait(urgent, requester, regions, build=HN, terms=TERMS, tc_entries=None):
@@ -397,10 +389,9 @@ class Cost:
         return sum(self.fields())
 
     def turns(self, terms=TERMS):
-        """Best-effort turns that fall among these time-critical grants, but
-        for the SLC data port, whose victim reads count too."""
+        """Best-effort turns that fall among these time-critical grants."""
         run = terms.urgent_run
-        return (self.buffer // run + self.lookup // run + self.round // run
+        return (self.buffer // run + self.lookup // run + self.round // run + self.slc // run
                 + (self.read // DRAM_GRANT) // run * DRAM_GRANT + self.write // run)
 
 
@@ -414,10 +405,11 @@ def off_chain_cost(build=HN):
 def on_chain_cost(build=HN):
     """Uses of a chain predecessor outside its hold: its SLC write after the
     hand-over, and the back-invalidations it starts or gives its key to,
-    with the pass of the second."""
+    with the pass of the second and the SLC read, write and victim read of
+    the entry that started it."""
     if not build.cluster_entries:
         return Cost(slc=1)
-    return Cost(buffer=1, lookup=2, round=2, slc=1 + 2 + 2, write=2)
+    return Cost(buffer=1, lookup=2, round=2, slc=1 + 2 + 3, write=2)
 
 
 def own_back_inval_cost(build=HN):
@@ -462,12 +454,7 @@ def transaction_bound(requester, urgent, seen, regions, build=HN, terms=TERMS, w
     interference = off_chain_cost(build) * off_chain + on_chain_cost(build) * chain + own_back_inval_cost(build)
     turns = (chain + 1) * ENTRY_TURNS + (BACK_INVAL_TURNS if seen.back_inval else 0)
     if urgent:
-        base += interference.total + turns + interference.turns(terms)
-        victims = 0
-        for _ in range(16):
-            victims = NUM_ENTRIES - 1 + (base + victims + (interference.slc + victims) // terms.urgent_run) \
-                // SLOT_CYCLES
-        return base + victims + (interference.slc + victims) // terms.urgent_run
+        return base + interference.total + turns + interference.turns(terms)
     return base + (terms.urgent_run + 1) * interference.total + terms.urgent_run * turns
 
 
