@@ -159,8 +159,9 @@ admission first within a class, and gives best-effort work a turn after 8
 urgent grants in a row, so both classes have a bound and a transaction
 admitted after ours never gets ahead of ours in its class. A
 back-invalidation runs with the class and age of the entry that started it,
-or of the oldest transaction waiting behind it on the victim line, and
-every SLC victim read is urgent and goes ahead of the other SLC accesses.
+or of the oldest transaction waiting behind it on the victim line. An SLC
+victim read goes in the same order, with the class and age of its entry or
+of the oldest entry waiting for the victim line, whichever is ahead.
 The memory port issues DRAM read addresses with the same arbiter, and each
 requester's response and data channels use it too, where only the
 transaction's own class and age count. A data line that has started keeps

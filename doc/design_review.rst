@@ -466,9 +466,12 @@ worked cases through it without reading the RTL.
        the back-invalidation's write into the write queue, or an SLC victim
        read a time-critical read waits for, runs at best-effort priority.
      - high
-     - Every step of a back-invalidation and every SLC victim read is
-       urgent, and the victim reads count as contenders at the SLC port.
-     - ``test_victim_buffer_full``, ``TermB`` in every test
+     - Every step of a back-invalidation and every SLC victim read takes
+       the class and age of the oldest transaction waiting for it when that
+       is ahead of its own, and the victim reads that carry an older key
+       count at the SLC port.
+     - ``test_victim_buffer_full``, ``test_dr20_victim_read_urgent``,
+       ``TermB`` in every test
    * - RV3-3
      - Urgent writes pass a best-effort write at the input of the in-order
        write queue, which then blocks the head behind them.
@@ -696,9 +699,10 @@ order.
        0's ReadShared of L waits for a victim read that is served after
        every time-critical and older best-effort SLC access.
      - medium
-     - Every SLC victim read is time-critical and oldest first, and the
-       interference term counts one back-invalidation per older
-       transaction.
+     - An SLC victim read takes the class and age of the oldest entry
+       waiting for the victim line when that is ahead of its own entry's, and
+       the interference term counts one back-invalidation per older
+       transaction and the victim reads that carry an older key.
      - ``test_dr20_victim_read_urgent``
    * - DR-21
      - The zero-wait sum missed the SLC write and response of a cluster

@@ -42,7 +42,10 @@ the snoop and CompAck contracts programmed in ``SNOOP_TIMEOUT`` and
 not made for a transaction that saw its contract broken by a late snoop, a
 DRAM error or a DRAM read slower than the controller's read rule (interface
 specification, DRAM master). The memory port marks such a read in the first
-cycle past the rule in which its last beat is still missing. The whole
+cycle past the rule in which its last beat is still missing. Nor is it made
+for a transaction in flight while an SLC victim waits for room in the write
+queue, which the queue's depth rules out while DRAM answers writes within
+its write rule. The whole
 latency is also not checked while any live entry has seen a broken
 contract, because a predecessor's broken contract can stretch its hold. A
 transaction whose CompAck never came is checked like any other, because its
@@ -109,7 +112,7 @@ Terms
    * - ``I(r)``
      - Interference: the grants that can come ahead of the critical path
        over the whole latency (`Whole-transaction bound`_).
-     - 187 for a cluster in the first case below, 303 at ``TC_ENTRIES`` 2
+     - 101 for a cluster in the first case below, 216 at ``TC_ENTRIES`` 2
 
 The components without any wait are the following.
 
@@ -234,7 +237,7 @@ engine operation has ``t`` = 36 and the paths 46, 41, 47, 41 and 38, so
 + 5 = 47.
 
 With every wait counted in its own figure, as the term checks assert them,
-the same paths come to ``S`` = 106 and ``H`` = 153 for an urgent cluster
+the same paths come to ``S`` = 106 and ``H`` = 147 for an urgent cluster
 write-back (the example of `Grants ahead`_).
 
 Arbitration after admission
@@ -283,18 +286,22 @@ follows.
        the entry offers its own SLC read ahead of the dirty line's write and
        would otherwise hold that write at its own class
    * - SLC victim read
-     - Urgent, and ahead of every other SLC access, oldest entry first among
-       the victim reads. A read of the victim line waits until the victim is
-       in the buffer (design review DR-20).
+     - The most urgent of three keys: those of its own entry, those of the
+       oldest entry waiting for the victim line, and, while its entry holds
+       a back-invalidation, that one's. Entries wait for the victim line
+       until the victim is in the buffer, and the entry's back-invalidation
+       write sits behind the victim read in the entry's request (design
+       review DR-20).
    * - Victim buffer's write into the write queue
      - Urgent and older than every entry. It has a queue port of its own and
        enters in the cycle it reaches the buffer, beside a tracker write.
 
-A back-invalidation that takes a waiter's class can raise best-effort work
-to urgent, for example when a best-effort AXI fill's filter allocation
-evicts a line that a time-critical cluster read then waits for. Its age is
-the waiter's, so a waiter's transaction only ever waits at a resource for
-work that is older than itself or counted below.
+A back-invalidation or a victim read that takes a waiter's class can raise
+best-effort work to urgent, for example when a best-effort AXI fill's filter
+allocation evicts a line that a time-critical cluster read then waits for,
+or when its SLC fill evicts a dirty time-critical line. Its age is the
+waiter's, so a waiter's transaction only ever waits at a resource for work
+that is older than itself or counted below.
 
 A victim read is not offered while the victim buffer is full, because a
 refused victim read would hold every other SLC access behind the write
@@ -368,8 +375,8 @@ contract holds:
    * - Snoop round issue
      - 1
      - 1
-   * - SLC data port, besides the victim read
-     - 2 (a read and a write)
+   * - SLC data port
+     - 3 (a read, a write and the victim read of its fill)
      - 1
    * - Write-queue port
      - 1
@@ -381,29 +388,28 @@ contract holds:
 An older transaction of the class can also be the oldest waiter of one
 back-invalidation, whose work then goes with its key. So does the pass of
 that back-invalidation's line on the port buffer bus, and at the SLC data
-port up to two own accesses of the entry that started it. So one older
-transaction brings at most ``k`` requests: 1 + 1 = 2 at the port buffer
-read, 1 at the DRAM read address, 3 + 1 + 1 = 5 at the lookup, 3 at the
-round issue and the write-queue port, and 2 + 1 + 1 + 2 = 6 at the SLC data
-port. The pool build has no back-invalidation, so there ``k`` is 1, 3, 1, 2
-and 1 at the port buffer read and the DRAM read address, the lookup, the
-round issue, the SLC data port and the write-queue port.
+port up to three accesses of the entry that started it (its victim read,
+its read and its write). It also gives its key to victim reads of its own
+line while it waits for them, which we charge at two for each transaction
+(`Victim reads`_). So one older transaction brings at most ``k`` requests:
+1 + 1 = 2 at the port buffer read, 1 at the DRAM read address, 3 + 1 + 1 =
+5 at the lookup, 3 at the round issue and the write-queue port, and 3 + 2 +
+1 + 1 + 3 = 10 at the SLC data port. The pool build has no
+back-invalidation, so there ``k`` is 1, 3, 1, 5 and 1 at the port buffer
+read and the DRAM read address, the lookup, the round issue, the SLC data
+port and the write-queue port.
 
 An urgent request waits for the requests of at most ``uT - 1`` older
 time-critical transactions, ``n = (uT - 1) * k``, and for the best-effort
-turns that fall among them, ``b(n) = 1 + floor(n / 8)``. At the SLC data
-port it also waits for every victim read, older or not: one of each of the
-other 15 entries and one of every transaction admitted while it waits,
-which is at most one per 8-cycle slot. That wait is the smallest ``W`` with
-``W = v + b(v)`` and ``v = n + 16 + floor(W / 8)``. A victim read itself
-waits only for older victim reads, 15 at most, and for their turns.
+turns that fall among them, ``b(n) = 1 + floor(n / 8)``. This holds at the
+SLC data port too, because a victim read that comes ahead of an urgent
+request carries the key of an older time-critical transaction.
 
 A best-effort request waits for the requests of every older best-effort
 transaction, at most one in each other entry, so ``m = 15 * k``, and for 8
 urgent grants before each of those and before its own, ``g = 9 * (m + 1) -
 1`` grants. Where no request can be urgent, ``g = m``. That holds in a
-region table without a time-critical region at every arbiter but the SLC
-data port, whose victim reads are always urgent.
+region table without a time-critical region, at every arbiter.
 
 .. list-table::
    :header-rows: 1
@@ -426,9 +432,9 @@ data port, whose victim reads are always urgent.
      - ``g``, 413
      - 14
    * - SLC data port ``Wslc``
-     - ``W`` above, ``k`` = 6
-     - ``g``, 818
-     - 52
+     - ``n + b(n)``, ``k`` = 10
+     - ``g``, 1358
+     - 46
    * - DRAM read address ``War``
      - ``2 * (n + b(n) + 1)``, ``k`` = 1
      - ``2 * (g + 1)``, 288
@@ -438,15 +444,18 @@ data port, whose victim reads are always urgent.
      - ``g + 6``, 419
      - 20
    * - Victim read accepted at the SLC data port ``Wv``
-     - ``15 + b(15) + 1``
-     - same as urgent
-     - 18
+     - ``Wslc + 1``
+     - ``Wslc`` of both classes ``+ 1``, 1405
+     - 47
    * - Response and data channel ``Wch``
      - ``4 * (uC + b(uC - 1))``, or ``4 * (E - 1)`` where ``uC`` is 0
      - ``8 * (E + uC + 1)``, or ``4 * (E - 1)`` where ``uC`` is 0
      - 8 for a cluster and for the engine
 
-A tracker write also waits while a victim of its own line is still on its
+A victim read waits at the SLC data port in the order of its key. A
+best-effort one can take an urgent waiter's key part way through its wait,
+so its ``Wv`` adds the waits of both classes. A tracker write also waits
+while a victim of its own line is still on its
 way from the SLC, which takes at most the 6 cycles of the two read stages
 and the four victim buffer slots, because the queue takes every victim in
 its first cycle. A lookup grant costs one cycle, because the filter and tag
@@ -493,13 +502,14 @@ comes ahead of it is counted in ``I(r)``.
      - Counted in
      - Derivation and status
    * - Victim read of another entry on the line, before release
-     - ``V``, and ``I(r)`` for the victim reads ahead of it
+     - ``V``, and ``I(r)`` for the grants ahead of it
      - An entry whose fill evicts a dirty line from the SLC claims that
        line until its victim read is granted, and an entry on the line that
        has not passed its lookup waits for the claim. The read is offered in
        the cycle after the lookup answer, so with no grant ahead the claim
        ends after one cycle and the waiter is released in the next, 2
-       cycles for each entry of the chain.
+       cycles for each entry of the chain. The read carries the key of its
+       oldest waiter at least, so only older work is granted ahead of it.
    * - Lookup sent back behind a back-invalidation
      - ``K``
      - The entry on the line that is still inside the lookup pipeline when
@@ -538,14 +548,14 @@ comes ahead of it is counted in ``I(r)``.
        not wait for each other.
    * - SLC bank
      - ``S`` (SLC read), ``H`` (SLC write) (``Wslc``)
-     - One access per cycle with the class arbiter, every victim read
-       urgent and first. A victim read is not offered while the victim
-       buffer is full, so it never holds another access. 52 cycles.
+     - One access per cycle with the class arbiter, victim reads included.
+       A victim read is not offered while the victim buffer is full, so it
+       never holds another access. 46 cycles.
    * - Room for an SLC victim
      - ``H``, ``Hm`` (``Wv``)
      - None under the slot budget, because the queue takes every victim in
        the cycle it reaches the buffer. ``Wv`` is the grant at the SLC data
-       port and the cycle after it, 18 cycles.
+       port and the cycle after it, 47 cycles.
    * - Room in the write queue
      - ``H``, ``Hm``, ``B`` (``Wq``)
      - None under the slot budget. A tracker write waits for its grant at
@@ -723,11 +733,12 @@ such cycle belongs to one grant ahead of the critical path, and each grant
 is counted once. The grants that can come ahead of a request of an urgent
 transaction or of an entry ahead of it on its chain are the following.
 
-* Grants of older time-critical transactions. An entry ahead on our chain
-  is older than us, and a back-invalidation ahead has the key of its oldest
-  waiter, so a younger transaction is never granted ahead of any of them.
+* Grants of older time-critical transactions, with the back-invalidation
+  work and the victim reads that carry their key. An entry ahead on our
+  chain is older than us, and a back-invalidation ahead has the key of its
+  oldest waiter, so a younger transaction is never granted ahead of any of
+  them.
 * Best-effort turns, after 8 time-critical grants in a row.
-* Victim reads, which go first whatever their age.
 
 Older transactions
 ~~~~~~~~~~~~~~~~~~
@@ -757,8 +768,8 @@ buffer bus to the entry behind it, in grant cycles:
      - 2
      - 1
    * - SLC data port
+     - 10
      - 6
-     - 5
      - 1
    * - DRAM read address
      - 2 (one grant)
@@ -769,27 +780,27 @@ buffer bus to the entry behind it, in grant cycles:
      - 2
      - 1
    * - Sum
-     - 22
-     - 12
+     - 26
+     - 13
      - 4
 
 A chain predecessor does its own work inside its hold, which is already
 a term, and hands the line over before our entry starts. It can still
 come ahead of us with its SLC write after the hand-over, and with the
 back-invalidation it starts and the one it gives its key to as the oldest
-waiter, with the pass of that one's line and the two SLC accesses of the
-entry that started it. Our own back-invalidation runs beside us with our
+waiter, with the pass of that one's line and the SLC read, write and victim
+read of the entry that started it. Our own back-invalidation runs beside us with our
 key, so its uses count too. Its pass goes with the key of its oldest waiter,
 which is counted with that transaction if it is older than ours and is
 never ahead of us otherwise. In the pool build there is no
-back-invalidation, and an older transaction off the chain brings 11 (2, 3,
-1, 2, 2 and 1) and a chain predecessor 1.
+back-invalidation, and an older transaction off the chain brings 14 (2, 3,
+1, 5, 2 and 1) and a chain predecessor 1.
 
 An urgent transaction counts the older time-critical transactions, at most
 ``uT - 1``, of which those on its chain count as predecessors. With
 ``TC_ENTRIES`` at 1 in the first case below the four older ones (three
-clusters and the engine) can all be on our chain, so they bring 4 x 12 + 4
-= 52 cycles. At 2, four more are off the chain and bring 4 x 22 = 88 more.
+clusters and the engine) can all be on our chain, so they bring 4 x 13 + 4
+= 56 cycles. At 2, four more are off the chain and bring 4 x 26 = 104 more.
 A best-effort transaction counts every older best-effort transaction, at
 most one in each other entry.
 
@@ -807,30 +818,92 @@ that it can wait for before release. That is 7 turn cycles for each entry
 of the chain and for us, and 4 for a back-invalidation ahead (round,
 lookup, write, and the lookup it sends back). The 8-in-a-row turns add
 ``floor(N / 8)`` at each resource, where ``N`` counts the grants of the
-older transactions there. For the first case that is 5 x 7 + 4 + 3 = 42
+older transactions there. For the first case that is 5 x 7 + 4 + 6 = 45
 cycles.
 
 Victim reads
 ~~~~~~~~~~~~
 
-Every SLC victim read is urgent and goes first at the SLC data port
-(design review DR-20). A transaction makes at most one victim read, for
-its own fill. The transactions that can make one while ours is in flight
-are the other 15 live at our admission and those admitted after it, one
-per 8-cycle slot. So at most ``15 + floor(L / 8)`` victim reads come ahead
-of our critical path, where ``L`` is our latency from the slot start, and
-the bound takes the smallest ``L`` that satisfies the sum. Victim reads are
-time-critical grants, so they also run up the 8 grants before a turn at
-the SLC data port, and that port's turns are counted over its older grants
-and the victim reads together. For the first case that is 83 victim reads
-and 13 turns among them, the largest part of ``I(r)``.
+A victim read goes in the order of its key, like every other SLC access
+(design review DR-20). Its key is the most urgent of three: its own
+entry's, that of the oldest entry waiting for the victim line, and that of
+its entry's back-invalidation while the entry holds one. Every entry on a
+line has the class of the line's region, as long as software changes a
+region's class only as `Programming the bound registers`_ describes, so the
+oldest waiter's key is ahead of, or equal to, the key of every waiter.
+
+A victim read is granted ahead of a request on our critical path only when
+its key is ahead of that request's. Every such request carries our key, the
+key of an older entry on our chain, or the key of the oldest waiter of the
+back-invalidation ahead, so for an urgent transaction the victim read
+carries the key of an older time-critical transaction ``O``. That key gets
+onto a victim read in three ways.
+
+1. ``O``'s own fill evicts a dirty line. A transaction fills at most one
+   SLC way, so this is one read.
+2. ``O`` is the oldest waiter of a back-invalidation, and the entry that
+   started it reads a victim. A transaction is the oldest waiter of at most
+   one back-invalidation (`Grants ahead`_), and that entry makes at most
+   one victim read.
+3. ``O`` waits for the victim of its own line ``L`` before its lookup.
+   A dirty copy of ``L`` leaves the SLC once, and ``L`` is in the SLC again
+   only after an entry on ``L`` fills it at its lookup. Entries behind
+   ``O`` look up after it, and ``O`` stops waiting once it has looked up,
+   so every such fill is made by an entry ahead of ``O`` on ``L``. That
+   entry is older than ``O`` and so older than us, it is live at our
+   admission, and it fills at most once. We charge the eviction of the copy
+   that was in the SLC when our latency began to ``O``, and every later one
+   to the transaction whose fill brought the copy in, so each older
+   transaction carries at most two such reads.
+
+An older transaction off our chain therefore brings four victim reads, which
+with its own read and write, the write of its back-invalidation and the
+write and two accesses that its inherited back-invalidation brings make
+``k`` = 10 at the SLC data port (`Grants ahead`_). A chain predecessor's own
+victim read is inside its hold, because its claim lasts until the fill
+behind that read has written the SLC. The victim reads that take its key as
+a waiter are reads of our own line, which are the claims counted in ``V``.
+While a predecessor waits for one, the critical path is the work of an
+entry ahead of it, whose key is older, so these reads are never granted
+ahead of the critical path. The predecessor brings only the victim read of
+the entry whose back-invalidation it inherits (6 at the SLC data port).
+Our own victim read goes with our key or with the key of an older waiter,
+counted with that waiter. In our own request it goes before our SLC read,
+which the chain terms cover because the read ends inside the snoop round.
+A younger transaction's victim read can come ahead of us only with the key
+of an older waiter, where it is counted. So at the SLC data port of the
+first case the older transactions bring 4 x 6 + 1 = 25 grant cycles and 3
+turns, and no victim read comes ahead for being a victim read.
+
+A victim read that inherits an old key is never passed for ever. Its key
+belongs to a live entry and is never behind its own entry's key. Only a
+request with a key ahead of it is granted first, and such a request belongs
+to one of the at most 15 entries admitted before the key's owner, each with
+at most ``k`` requests at the port, or is urgent work passing a best-effort
+read, which gives it a turn after 8 grants. Entries admitted later are
+younger and never come ahead in the same class. The port grants in every
+cycle that it has a request, apart from the cycles in which the victim
+buffer is full, and while DRAM keeps its write rule the buffer drains
+within 6 cycles, because the queue takes every victim in its first cycle. A waiting victim read is therefore
+granted within ``Wslc`` of its key's class (assertion ``SlcGrantBounded``,
+which starts its count again when the key changes). It waits for nothing
+else and holds nothing that another request needs, so it takes part in no
+cycle of waits.
+
+An entry that waits for a victim always has that read counted. The read
+carries the key of the oldest waiter or one ahead of it, and the waiters
+are on our chain or are ourselves, so its grant is the claim in ``V`` and
+every grant ahead of it belongs to an older transaction in ``I(r)`` or is a
+turn, which the 7 turn cycles of each chain entry include. The tracker
+asserts in every test that the key of a waiting victim read is one of the
+three above and is not behind its entry, any waiter or its entry's
+back-invalidation (``SlcVictimReadKeyOfWaiters``).
 
 Best-effort transactions
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A best-effort request is passed by at most 8 time-critical grants, victim
-reads included, before every best-effort grant ahead of it and before its
-own. So a best-effort transaction takes ``I(r) = 9 x G + 8 x T``, where
+A best-effort request is passed by at most 8 time-critical grants before
+every best-effort grant ahead of it and before its own. So a best-effort transaction takes ``I(r) = 9 x G + 8 x T``, where
 ``G`` is the sum of the grant cycles of its older best-effort transactions
 (table above) and ``T`` the turn cycles of its chain. Time-critical work
 admitted after it is inside the factor.
@@ -905,7 +978,7 @@ chain of the example) the bound comes to
 .. code-block:: text
 
    W 63 + A 2 + 3 x H 52 + Hm 47 + B 47 + K 4 + S 46 + 2 x D 16 + V 12
-   + I (52 uses + 42 turns + 81 victim reads + 12 turns among them) = 596
+   + I (56 uses + 45 turns) = 510
 
 Why each term appears once
 --------------------------
@@ -930,7 +1003,9 @@ starts runs beside it and adds only its grants (`Older transactions`_).
 An older transaction is live at our admission, so it is counted once in
 ``I(r)``, or as a predecessor if it is on our chain. A younger one never
 gets ahead of us or of an entry ahead of us, except through the best-effort
-turns and victim reads of ``I(r)`` and the back-invalidation ``B``.
+turns of ``I(r)`` and the back-invalidation ``B``. Its victim read can
+come ahead only with an older waiter's key, and is then counted with that
+waiter.
 
 Clean to physical storage releases its line once the line is in the memory
 write queue. Only its own requester waits for the DRAM write response, so
@@ -975,20 +1050,22 @@ for comparison.
      - 5
      - 52
      - 46, 47
-     - 187
-     - 596, 597
-     - 153, 131
+     - 101
+     - 510, 511
+     - 147, 125
    * - 2 for every cluster
      - 9
      - 56
      - 50, 51
-     - 303
-     - 728, 729
-     - 247, 200
+     - 216
+     - 641, 642
+     - 261, 207
 
 At 2 the cluster's data channel waits for one more line (``Wch`` = 12, so
 ``H`` and ``S`` grow by 4), and four older time-critical transactions can
-be off the chain, which adds their uses, their turns and more victim reads.
+be off the chain, which adds their uses and their turns. The per-entry
+figures of the term checks count every use in every wait, so at 2 their
+``H`` and ``B`` grow more than the whole bound does.
 
 Bounds under the reset table
 ----------------------------
@@ -1032,8 +1109,8 @@ ahead among four peers.
      - 51
      - 47
      - 2 x 16
-     - 12 + 187
-     - 597
+     - 12 + 101
+     - 511
    * - AXI port 0 to 2, best-effort shareable region
      - 63
      - 2
@@ -1042,8 +1119,8 @@ ahead among four peers.
      - 51
      - 51
      - 3 x 16
-     - 14 + 2924
-     - 3639
+     - 14 + 3329
+     - 4044
    * - AXI port 3, same region
      - 127
      - 2
@@ -1052,8 +1129,8 @@ ahead among four peers.
      - 51
      - 51
      - 3 x 16
-     - 14 + 2924
-     - 3703
+     - 14 + 3329
+     - 4108
    * - AXI port 0 to 2, private region
      - 63
      - 2
@@ -1062,8 +1139,8 @@ ahead among four peers.
      - 0
      - 51
      - 1 x 16
-     - 4 + 3028
-     - 3250
+     - 4 + 3541
+     - 3763
    * - Maintenance engine, time-critical region
      - 255
      - 2
@@ -1072,8 +1149,8 @@ ahead among four peers.
      - 51
      - 47
      - 3 x 16
-     - 12 + 191
-     - 814
+     - 12 + 101
+     - 724
 
 A predecessor's ``H`` is taken with the longest ``Wch`` of its class over
 the other requesters in the host mask. The best-effort predecessors of an
@@ -1082,7 +1159,7 @@ channel (56 cycles), while the port's own ``S`` uses its own (12). The
 back-invalidation ahead of an AXI port's transaction has the port's class,
 because the port's transaction is its oldest waiter or waits behind an
 older one of the same region. A best-effort transaction counts all 15
-other entries as older, so its ``I(r)`` is 9 x (15 - c) x 22 + 9 x c x 12 +
+other entries as older, so its ``I(r)`` is 9 x (15 - c) x 26 + 9 x c x 13 +
 9 x 4 + 8 x T for a chain of ``c`` entries with ``T`` turn cycles. In the
 private region there is no chain to take the place of older transactions,
 so ``I(r)`` is larger there than in the shareable one.
@@ -1091,14 +1168,14 @@ In the pool build there is no back-invalidation and no snoop engine, but
 the chain terms still count a snoop round, as the per-entry terms always
 have. With a best-effort region of the eight ports and the engine (``P`` =
 7, ``Wch`` = 28) that gives ``H`` = 72, ``Hm`` = 66, ``S`` = 67 with write
-data and ``I(r)`` = 1269, and a bound of 2005 cycles for AXI ports 0 to 6,
-2069 for port 7, whose fourth slot goes to maintenance, and 2202 for the
+data and ``I(r)`` = 1458, and a bound of 2194 cycles for AXI ports 0 to 6,
+2258 for port 7, whose fourth slot goes to maintenance, and 2391 for the
 engine.
 
 The table leaves out ``Wp``. A clean to physical storage, from a cluster or
 from the engine, adds ``Wp`` (`Waits after admission`_) to the bound of its
-own requester: 746 cycles for a cluster (its clean has no write data) and
-964 for the engine. Nobody else waits for the copy or token it queues, because a
+own requester: 660 cycles for a cluster (its clean has no write data) and
+874 for the engine. Nobody else waits for the copy or token it queues, because a
 read of a queued line is answered from the queue. For the engine the
 service term is its own line operation (``Hm``) and no other maintenance
 operation can be ahead of it.
@@ -1119,9 +1196,9 @@ Missed target
 -------------
 
 The requirement for a cluster in the first case is at most 384 cycles, and
-that stays the target. The sound bound is 596 cycles for a read and 597
-with write data, so the target is missed by 212 and 213 cycles. At
-``TC_ENTRIES`` 2 the bound is 728 and 729.
+that stays the target. The sound bound is 510 cycles for a read and 511
+with write data, so the target is missed by 126 and 127 cycles. At
+``TC_ENTRIES`` 2 the bound is 641 and 642.
 
 The chain alone, with no grant ahead of any request, is 409 cycles for a
 read:
@@ -1136,23 +1213,18 @@ victim claims 12 and the lost lookup 4. Each hold also keeps its own lookup
 and its grant cycle (4), because lookups do not run ahead, and the data
 channel wait of its requester (8).
 
-The other 187 cycles are interference:
+The other 101 cycles are interference:
 
-* 93 for victim reads. Every victim read goes first at the SLC data port,
-  and over a latency of 533 cycles from the slot start up to 15 + 66 = 81
-  of them can come while our critical path waits there. They also count
-  toward the 8 time-critical grants before a best-effort turn, which adds
-  12 turns at that port.
-* 42 for best-effort turns, 39 cycles of turns that can be due at the
-  requests of the critical path and 3 more among the grants of older
-  transactions at the other ports.
-* 52 for the uses of the four older time-critical transactions on the
-  chain outside their holds (4 x 12) and of our own back-invalidation (4).
+* 56 for the uses of the four older time-critical transactions on the
+  chain outside their holds (4 x 13) and of our own back-invalidation (4).
+* 45 for best-effort turns, 39 cycles of turns that can be due at the
+  requests of the critical path and 6 more among the grants of older
+  transactions.
 
-Lookups run ahead would take the lookup out of every hold behind the
-back-invalidation. The victim-read and turn terms count every victim
-read in flight and a due turn at every request, which the design allows,
-so cutting them needs a change to the SLC data port order or the turn
+Victim reads go in the order of their keys, so those of younger
+transactions are not in the bound. Lookups run ahead would take the lookup out of every
+hold behind the back-invalidation. The turn term counts a due turn at every
+request, which the design allows, so cutting it needs a change to the turn
 rule, not to the analysis.
 
 Directed worst case
@@ -1173,7 +1245,7 @@ measured read becomes eligible behind a
 time-critical read of its own cluster, so the test sets ``TC_ENTRIES`` to 2
 for every cluster and its bound is the one for 2.
 
-The case reaches every chain term. Its bound at ``TC_ENTRIES`` 2 is 728
+The case reaches every chain term. Its bound at ``TC_ENTRIES`` 2 is 641
 cycles (the chain of the first case with one dropper assumed, so two line
 reads), and the test measured 191 (`Measured results`_). The chain ahead is
 admitted during our own slot wait, so ``W`` and the chain overlap. In that
@@ -1184,7 +1256,7 @@ run the last response beats of the chain came 42 cycles apart, against
 AXI port and the engine time critical, so 12 older time-critical
 transactions, and derives its bound on its own from the terms for the chain
 it builds (no dropper, and the back-invalidation passes its line, so one
-line read): 827 cycles. It measured 231, the
+line read): 744 cycles. It measured 231, the
 chain's last response beats again 42 cycles apart, and L was read from DRAM
 once.
 
@@ -1204,7 +1276,7 @@ that becomes eligible one cycle after slot 24 started (cycle 193 of the last
 old frame) finds no more cluster 0 slots in that frame, and its first new
 slot is slot 7 of the next frame, at cycle 256 + 56 = 312. It waits 119
 cycles, so across the swap ``W`` is 8 x (32 - 24 + 7) - 1 = 119 instead of
-63, and the bound for the first case above becomes 656.
+63, and the bound for the first case above becomes 566.
 
 A requester that owns no slot in the new table has no bound under it. Its
 transactions are admitted only in reclaimed slots.
@@ -1342,14 +1414,14 @@ the cycle the port can take it:
      - B in cycle ``t_w + 3 + (K + 1) * U(r) + T(N) + 2 + K``. The last ``K``
        cycles are the B responses of other bursts that can go first.
 
-For example, AXI port 0 in a private region has ``L`` = 3250 and ``R`` =
-2611, so ``U`` = 5861 with 16-byte beats. A 256-beat INCR read of 16-byte
+For example, AXI port 0 in a private region has ``L`` = 3763 and ``R`` =
+3691, so ``U`` = 7454 with 16-byte beats. A 256-beat INCR read of 16-byte
 beats is 64 pieces. Alone on the port (``K`` = 0) its last line reaches the
-port at most 63 x 5861 + 3250 = 372,493 cycles after its first piece became
+port at most 63 x 7454 + 3763 = 473,365 cycles after its first piece became
 eligible, and with one other burst outstanding (``K`` = 1) at most 2 x 63 x
-5861 + 3250 = 741,736 cycles. A one-line read of another ID that arrives
-behind it sees ``K`` = 1 and ``T(1)`` = 3250, so its last R beat is on the
-pins at most 4 + 2 x 5861 + 3250 + 2 + 15 + 4 = 14,997 cycles after its AR
+7454 + 3763 = 942,967 cycles. A one-line read of another ID that arrives
+behind it sees ``K`` = 1 and ``T(1)`` = 3763, so its last R beat is on the
+pins at most 4 + 2 x 7454 + 3763 + 2 + 15 + 4 = 18,696 cycles after its AR
 handshake, instead of waiting for the 64 pieces.
 
 Measuring at the pins
@@ -1385,8 +1457,8 @@ back-invalidation first waits for the victim line's chain, whose entry
 ahead can be of either class, and runs at either class. So ``R`` is ``H``
 of the entry's class, or ``Wlkp + 3 + H + B`` with the longer ``Wlkp``,
 ``H`` and ``B`` of the two classes for an entry that can start a
-back-invalidation. Under the reset table that is 684 + 3 + 2611 + 1956 =
-5254 cycles for a cluster and 2611 for an AXI port. It is a design figure like
+back-invalidation. Under the reset table that is 684 + 3 + 3691 + 2496 =
+6874 cycles for a cluster and 3691 for an AXI port. It is a design figure like
 the terms above.
 
 Measured results
@@ -1415,62 +1487,62 @@ the requesters of the row (a read can have a bound a few cycles lower).
    * - ``test_latency_worst_case``
      - cluster 0, the directed worst case, at ``TC_ENTRIES`` 2
      - 191
-     - 728
+     - 641
    * - ``test_latency_worst_case_chain``
      - cluster 0, the passing chain, every requester time critical
      - 231
-     - 827
+     - 744
    * - ``test_latency_worst_case_axi``
      - AXI port 0, the directed worst case
      - 243
-     - 702
+     - 601
    * - ``test_latency_random`` and its two seeds
      - clusters, AXI ports, engine
      - 94, 159, 265
-     - 597, 3859 to 3923, 814
+     - 511, 4183 to 4247, 724
    * - ``test_latency_io`` and its two seeds
      - clusters, AXI ports, engine
      - 112, 125, 183
-     - 1132, 1132 to 1196, 1348
+     - 996, 996 to 1060, 1209
    * - ``test_mixed_random`` and its two seeds
      - clusters, AXI ports, engine
      - 111, 170, 239
-     - 1132, 3895 to 3959, 1348
+     - 996, 4219 to 4283, 1209
    * - ``test_latency_urgent_io`` and its two seeds
      - clusters, AXI ports, engine
      - 98, 158, 240
-     - 982, 982 to 1046, 1198
+     - 846, 846 to 910, 1059
    * - ``test_latency_best_effort`` and its two seeds
      - clusters, best-effort AXI ports, engine
      - 135, 162, 265
-     - 597, 3485 to 3549, 814
+     - 511, 3944 to 4008, 724
    * - ``test_latency_stress`` and its three seeds
      - clusters, AXI ports
      - 135, 171
-     - 597, 3400 to 3464
+     - 511, 3859 to 3923
    * - ``test_latency_writeback_storm`` and its two seeds
      - clusters, AXI ports
      - 105, 126
-     - 514, 3400 to 3464
+     - 438, 3859 to 3923
    * - ``test_mem_random`` and its two seeds
      - clusters, AXI ports
      - 119, 167
-     - 1132, 3436 to 3500
+     - 996, 3895 to 3959
    * - ``test_dr11_table_swap``
      - clusters across the swap
      - 100
-     - 653 for cluster 0, 597 for the others
+     - 567 for cluster 0, 511 for the others
    * - ``test_pool_random`` and its three seeds
      - pool AXI ports 0 to 6, port 7
-     - 106, 165
-     - 2537, 2601
+     - 106, 161
+     - 2753, 2817
    * - ``test_maint_latency``
      - maintenance engine, one-line commands other than clean to physical
        storage, from the start write to the done interrupt
      - 275
-     - 814
+     - 724
 
 The largest maximum against its bound is the directed AXI worst case, 243
-cycles against 702, about a third. The term checks and the
+cycles against 601, about two fifths. The term checks and the
 whole-transaction check passed in every test of the table, so no single
 term and no transaction went over its figure either.
