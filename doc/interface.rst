@@ -1105,7 +1105,9 @@ that cluster.
 * The pair (cluster, snoop identifier) is quarantined until the late
   response arrives, which ends the quarantine and is dropped. A later round that would
   use a quarantined pair toward that cluster finishes at once as timed out,
-  and the cluster does not see that snoop.
+  and the cluster does not see that snoop. That round counts the cluster
+  as late, so it is logged and sets ``IRQ_STATUS[0]`` like any other
+  timeout, and its requester gets the error above.
 * A write-back of the late cluster that the round's snoop crossed is not
   superseded. It completes normally and writes its line, so a dirty line
   is never lost with a dropped answer (see `Write-back crossing`_).
@@ -2429,8 +2431,9 @@ registers keep their values until the next event is logged.
    * - ``SNOOP_LOG``
      - A snoop round finishes with at least one cluster late, the same
        event that sets ``IRQ_STATUS[0]``. ``late clusters`` has a bit per
-       late cluster. A round that finishes at once because its (cluster,
-       identifier) pair is quarantined is logged the same way. Identifier
+       late cluster. A cluster whose (cluster, identifier) pair is still
+       quarantined when the round opens counts as late, so a round that
+       finishes at once for that reason is logged the same way. Identifier
        bit 0 = 1 marks a back-invalidation, whose line is then lost.
        Rounds time out in the same cycle only when ``SNOOP_TIMEOUT`` is
        lowered while they are open. They are separate events and reach the

@@ -308,10 +308,19 @@ module slh_snoop_formal
     end
   end
 
-  // Timeouts owed to the log, with their clusters and their wait
+  // Timeouts owed to the log, with their clusters and their wait. A round
+  // that reports a cluster timed out owes a log event, whether the cluster
+  // missed this round or its pair was still quarantined when it opened.
+  logic          [NumIds-1:0] log_due;
   logic          [NumIds-1:0] log_owed_q;
   cluster_mask_t [NumIds-1:0] log_clusters_q;
   age_t          [NumIds-1:0] log_age_q;
+
+  always_comb begin
+    for (int i = 0; i < NumIds; i++) begin
+      log_due[i] = done_here[i] && (done_of[i].timed_out != '0);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_n) begin
@@ -326,9 +335,9 @@ module slh_snoop_formal
         if (log_valid && (log_id == snoop_id_t'(i))) begin
           log_owed_q[i] <= 1'b0;
         end
-        if (missed[i] != '0) begin
+        if (log_due[i]) begin
           log_owed_q[i] <= 1'b1;
-          log_clusters_q[i] <= missed[i];
+          log_clusters_q[i] <= done_of[i].timed_out;
           log_age_q[i] <= '0;
         end
       end
@@ -401,9 +410,10 @@ module slh_snoop_formal
         if (log_owed_q[i]) begin
           assert (32'(log_age_q[i]) <= LogSlack);
         end
-        if (missed[i] != '0) begin
+        if (log_due[i]) begin
           assert (!log_owed_q[i]);
         end
+        cover (log_due[i] && (missed[i] == '0));
       end
       // Rounds beyond the identifiers in use never report
       assert ((own_done_valid >> UsedEntries) == '0);

@@ -357,7 +357,17 @@ module slh_snoop
   //
   // Timeouts wait here and go to the log one per cycle in turn. A waiting
   // timeout whose identifier opens a new round goes first, because the open
-  // overwrites the line it logs.
+  // overwrites the line it logs. A cluster whose pair was quarantined when
+  // the round opened counts as late, so a round that finishes at once for
+  // that reason is logged like any other timeout.
+  logic [NumRounds-1:0] log_event;
+
+  always_comb begin
+    for (int r = 0; r < NumRounds; r++) begin
+      log_event[r] = finish[r] && (result[r].timed_out != '0);
+    end
+  end
+
   logic [NumRounds-1:0] log_pending_q;
   cluster_mask_t [NumRounds-1:0] log_clusters_q;
   logic [NumRounds-1:0] log_turn;
@@ -396,9 +406,9 @@ module slh_snoop
         log_pending_q[log_id] <= 1'b0;
       end
       for (int r = 0; r < NumRounds; r++) begin
-        if (finish[r] && (late[r] != '0)) begin
+        if (log_event[r]) begin
           log_pending_q[r]  <= 1'b1;
-          log_clusters_q[r] <= late[r];
+          log_clusters_q[r] <= result[r].timed_out;
         end
       end
       timeout_valid_o <= log_take;
@@ -422,6 +432,19 @@ module slh_snoop
   end
 
   // Checks
+`ifdef SLH_ASSERTS_ON
+  logic log_quarantined_only;
+
+  always_comb begin
+    log_quarantined_only = 1'b0;
+    for (int r = 0; r < NumRounds; r++) begin
+      log_quarantined_only |= log_event[r] && (late[r] == '0);
+    end
+  end
+
+  `SLH_COVER(QuarantinedRoundLogged, log_quarantined_only)
+`endif
+
   logic [NumClusters-1:0] rsp_unexpected;
   logic [NumSnoopLanes-1:0] dat_unexpected;
   logic lanes_share_round;
@@ -501,8 +524,8 @@ module slh_snoop
     `SLH_ASSERT(
         OneDonePerRound,
         done_valid[r] |=> !done_valid[r] until (round_valid_i && (new_id == snoop_id_t'(r))))
-    `SLH_ASSERT(TimeoutNeverOverwritten, finish[r] && (late[r] != '0) |-> !log_pending_q[r])
-    `SLH_ASSERT(TimeoutWaitsForLog, finish[r] && (late[r] != '0) |=> log_pending_q[r])
+    `SLH_ASSERT(TimeoutNeverOverwritten, log_event[r] |-> !log_pending_q[r])
+    `SLH_ASSERT(TimeoutWaitsForLog, log_event[r] |=> log_pending_q[r])
     `SLH_ASSERT(TimeoutKeptUntilLogged,
                 log_pending_q[r] && !(log_take && (log_id == snoop_id_t'(r))) |=> log_pending_q[r])
   end
