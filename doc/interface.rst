@@ -1564,10 +1564,14 @@ it reaches the queue, which takes at most the victim buffer's four lines
 plus the read stages. The queue returns a line to the tracker whole, in one
 cycle, on a path of its own, so DRAM read data is never held back by it.
 When several reads are ready in the same cycle, those that already waited
-go first, one line per cycle. Among them a read whose line has already had
-its B goes first, because the queue keeps that line's slot until the read
-is served and the tail cannot pass it. Otherwise the lowest tracker entry
-goes first.
+go first, one line per cycle. Among them the reads whose line has already
+had its B go first, because the queue keeps such a line's slot until the
+read is served and the tail cannot pass it. Within that group and among the
+rest, the order is the one of AR issue above: time-critical reads first,
+the read of the transaction admitted first within a class, and a
+best-effort read after at most 8 time-critical reads in a row. The reads
+that wait for a line still in the victim path are checked again in the
+same order, in cycles without a new read.
 
 Clean to physical storage
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -248,10 +248,11 @@ every pair, which of the two was admitted first. An admission makes the new
 entry younger than every other entry, so the matrix is always a strict total
 order, and assertions check that in every test.
 
-Seven kinds of resource share one kind of arbiter (``slh_class_arb``): the
+Nine kinds of resource share one kind of arbiter (``slh_class_arb``): the
 port buffer read, the lookup pipeline, the snoop round issue, the SLC data
 port and the port into the memory write queue in the tracker, the DRAM read
-address in the memory port, and each requester's response and data channels.
+address, the write queue's return path and the check of reads waiting for a
+victim in the memory port, and each requester's response and data channels.
 Every request carries a class and an age. The arbiter grants urgent requests
 first and, within the class, the request with the oldest age, and the lower
 entry number between two requests of one age. After 8 urgent grants in a
@@ -595,10 +596,18 @@ comes ahead of it is counted in ``I(r)``.
      - ``S`` (DRAM read)
      - The queue returns a whole line to the tracker in one cycle on a path
        of its own, so DRAM read data is never held back. Reads waiting for
-       that path go lowest entry first, one per cycle, so a read waits at
-       most 15 cycles when every other entry hits the queue at once. A read
-       answered from the queue therefore has its line within 1 + 15 + 6
-       cycles of its lookup answer, inside the 46 of the DRAM read.
+       that path go one per cycle with the class arbiter, after any read
+       whose slot has had its B. Every entry has at most one read, so at
+       most the 15 other entries and one transaction per slot admitted
+       while we wait get ahead, whatever the class. A cycle in which the
+       W buffer fetches a line from the same queue bank holds the path.
+       The buffer holds two lines and W takes 4 cycles a line, so that
+       happens at most twice plus once every 4 cycles. The wait ``W`` is
+       then the smallest that satisfies ``W`` = 15 + ``W`` / 8 + ``W`` / 4
+       + 2, each quotient rounded up, which is 28 cycles, and a read
+       answered from the queue has its line within 1 + 28 + 6 cycles of
+       its lookup answer, inside the 46 of the DRAM read. The order only
+       shortens the wait of a time-critical read, so no term changes.
    * - Response and data channel of the requester
      - ``S`` (``Wch``)
      - One response and one line at a time per port, time-critical entries

@@ -6,9 +6,10 @@
 // returned as soon as its victim reaches the queue, and anything else goes to
 // DRAM. A line that enters the queue also answers the reads of it that have
 // not offered their AR yet, so no AR ever follows a queued write of its line.
-// Queue returns have their own path into the tracker, so DRAM R is never held,
-// and AR issue serves time-critical reads first. A return reads its slot from
-// the queue's SRAM when the port grants it.
+// Queue returns have their own path into the tracker, so DRAM R is never held.
+// AR issue, the return path and the victim check serve time-critical reads
+// first and the oldest admission first within a class. A return reads its
+// slot from the queue's SRAM when the port grants it.
 `include "slh_assert.svh"
 
 module slh_mem_reads
@@ -113,26 +114,54 @@ module slh_mem_reads
     return found;
   endfunction
 
-  // One check per cycle: a new read, else the lowest entry still waiting for
-  // its victim
+  // Every entry is an age of its own in the admission order, for the class
+  // arbiters below
+  logic [NumEntries-1:0][NumEntries-1:0] entry_age;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      entry_age[e] = '0;
+      entry_age[e][e] = 1'b1;
+    end
+  end
+
+  // One check per cycle: a new read, else a read still waiting for its
+  // victim, time-critical first and oldest first within a class
+  logic   [NumEntries-1:0] victim_waiting;
+  logic   [NumEntries-1:0] victim_grant;
+  logic                    victim_valid;
+  entry_t                  victim_entry;
+
+  always_comb begin
+    for (int e = 0; e < NumEntries; e++) begin
+      victim_waiting[e] = state_q[e] == ReadVictim;
+    end
+  end
+
+  slh_class_arb #(
+      .NUM_REQ (NumEntries),
+      .NUM_AGES(NumEntries),
+      .TURN    (BestEffortTurn)
+  ) u_victim_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (victim_waiting),
+      .urgent_i     (urgent_q),
+      .age_i        (entry_age),
+      .older_i      (entry_older_i),
+      .advance_i    (victim_valid && !rd_valid_i),
+      .grant_o      (victim_grant),
+      .grant_index_o(victim_entry),
+      .grant_valid_o(victim_valid)
+  );
+
   logic       check_valid;
   entry_t     check_entry;
   line_addr_t check_line;
 
-  always_comb begin
-    check_valid = rd_valid_i;
-    check_entry = rd_i.entry;
-    check_line  = rd_i.line;
-    if (!rd_valid_i) begin
-      for (int e = NumEntries - 1; e >= 0; e--) begin
-        if (state_q[e] == ReadVictim) begin
-          check_valid = 1'b1;
-          check_entry = entry_t'(e);
-          check_line  = line_q[e];
-        end
-      end
-    end
-  end
+  assign check_valid = rd_valid_i || victim_valid;
+  assign check_entry = rd_valid_i ? rd_i.entry : victim_entry;
+  assign check_line  = rd_valid_i ? rd_i.line : line_q[victim_entry];
 
   // Youngest queued write of the line. Every slot is compared once, the
   // matches are turned so that the head sits at bit 0, and the highest one
@@ -176,35 +205,47 @@ module slh_mem_reads
       victim_line_valid_i, victim_line_i, check_line
   ) || (victim_push_i && (victim_push_line_i == check_line));
 
-  // Reads waiting for the return path, lowest entry first. A read whose line
-  // has had its B goes ahead of the others, because its slot is free and the
-  // queue tail stops at it until the read is served.
-  logic   serve_wait_valid;
-  entry_t serve_wait_entry;
-  logic   serve_freed_valid;
-  entry_t serve_freed_entry;
+  // Reads waiting for the return path, time-critical first and oldest first
+  // within a class. Reads whose line has had its B go ahead of the others,
+  // because their slot is free and the queue tail stops at it until the read
+  // is served.
+  logic   [NumEntries-1:0] serve_waiting;
+  logic   [NumEntries-1:0] serve_freed;
+  logic   [NumEntries-1:0] serve_contenders;
+  logic   [NumEntries-1:0] serve_grant;
+  logic                    serve_wait_valid;
+  entry_t                  serve_wait_entry;
+  logic                    serve_advance;
 
   always_comb begin
     slot_held_o = '0;
-    serve_wait_valid = 1'b0;
-    serve_wait_entry = '0;
-    serve_freed_valid = 1'b0;
-    serve_freed_entry = '0;
-    for (int e = NumEntries - 1; e >= 0; e--) begin
-      if (state_q[e] == ReadServe) begin
+    for (int e = 0; e < NumEntries; e++) begin
+      serve_waiting[e] = state_q[e] == ReadServe;
+      serve_freed[e]   = serve_waiting[e] && !wq_valid_i[slot_q[e]];
+      if (serve_waiting[e]) begin
         slot_held_o[slot_q[e]] = 1'b1;
-        serve_wait_valid = 1'b1;
-        serve_wait_entry = entry_t'(e);
-        if (!wq_valid_i[slot_q[e]]) begin
-          serve_freed_valid = 1'b1;
-          serve_freed_entry = entry_t'(e);
-        end
       end
     end
-    if (serve_freed_valid) begin
-      serve_wait_entry = serve_freed_entry;
-    end
   end
+
+  assign serve_contenders = (serve_freed != '0) ? serve_freed : serve_waiting;
+
+  slh_class_arb #(
+      .NUM_REQ (NumEntries),
+      .NUM_AGES(NumEntries),
+      .TURN    (BestEffortTurn)
+  ) u_serve_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (serve_contenders),
+      .urgent_i     (urgent_q),
+      .age_i        (entry_age),
+      .older_i      (entry_older_i),
+      .advance_i    (serve_advance),
+      .grant_o      (serve_grant),
+      .grant_index_o(serve_wait_entry),
+      .grant_valid_o(serve_wait_valid)
+  );
 
   // A tracker line entering the queue in the check cycle is the youngest
   logic         check_takes_write;
@@ -260,22 +301,18 @@ module slh_mem_reads
   // AR issue, time-critical reads first and the oldest admission first within
   // a class, with the best-effort turn. An offered AR stays on its entry until
   // it is taken, as AXI requires.
-  logic   [NumEntries-1:0]                 ar_request;
-  logic   [NumEntries-1:0]                 ar_grant;
-  logic                                    ar_pending;
-  entry_t                                  ar_next;
-  entry_t                                  ar_entry;
-  logic                                    ar_fire;
-  logic                                    ar_held_q;
-  entry_t                                  ar_held_entry_q;
-
-  logic   [NumEntries-1:0][NumEntries-1:0] ar_age;
+  logic   [NumEntries-1:0] ar_request;
+  logic   [NumEntries-1:0] ar_grant;
+  logic                    ar_pending;
+  entry_t                  ar_next;
+  entry_t                  ar_entry;
+  logic                    ar_fire;
+  logic                    ar_held_q;
+  entry_t                  ar_held_entry_q;
 
   always_comb begin
     for (int e = 0; e < NumEntries; e++) begin
       ar_request[e] = state_q[e] == ReadAddress;
-      ar_age[e] = '0;
-      ar_age[e][e] = 1'b1;
     end
   end
 
@@ -288,7 +325,7 @@ module slh_mem_reads
       .rst_ni       (rst_ni),
       .req_i        (ar_request),
       .urgent_i     (urgent_q),
-      .age_i        (ar_age),
+      .age_i        (entry_age),
       .older_i      (entry_older_i),
       .advance_i    (ar_fire && !ar_held_q),
       .grant_o      (ar_grant),
@@ -392,6 +429,7 @@ module slh_mem_reads
   logic serve;
 
   assign serve = (serve_wait_valid || queue_match) && serve_ready_i;
+  assign serve_advance = serve_wait_valid && serve_ready_i;
   assign serve_valid_o = serve_wait_valid || queue_match;
   assign serve_entry_o = serve_entry;
   assign serve_slot_o = serve_slot;
@@ -481,12 +519,39 @@ module slh_mem_reads
                         (dram_ar_o))
   `SLH_ASSERT(ArGrantRequested, (ar_grant & ~ar_request) == '0)
   `SLH_ASSERT(ArHeldStillWaiting, ar_held_q |-> ar_request[ar_held_entry_q])
+  `SLH_ASSERT(VictimGrantWaiting, (victim_grant & ~victim_waiting) == '0)
+  `SLH_ASSERT(ServeGrantWaiting, (serve_grant & ~serve_waiting) == '0)
   `SLH_ASSERT(ServedSlotQueued, serve |-> wq_valid_i[serve_slot] || slot_held_o[serve_slot])
   `SLH_ASSERT(ServeHeldUntilReady, serve_valid_o && !serve_ready_i |=> serve_valid_o)
   `SLH_ASSERT(QueuedLineNotRead, check_valid && wq_hit |=> !ar_request[$past(check_entry)])
   `SLH_ASSERT(NoArAfterQueuedWrite, dram_ar_valid_o && !ar_held_q |-> !queued(
                                     wq_valid_i, wq_line_i, line_q[ar_entry]))
   `SLH_COVER(ReturnWaitsForPath, check_valid && queue_match && serve_wait_valid)
+  `SLH_COVER(ReturnsOfBothClassesWait,
+             (serve_waiting & urgent_q) != '0 && (serve_waiting & ~urgent_q) != '0)
+
+  // A later admission is never served ahead of an older waiting read of its
+  // class, at the return path and at the victim check
+`ifdef SLH_ASSERTS_ON
+  logic serve_passed;
+  logic victim_passed;
+
+  always_comb begin
+    serve_passed  = 1'b0;
+    victim_passed = 1'b0;
+    for (int y = 0; y < NumEntries; y++) begin
+      serve_passed |= serve_wait_valid && serve_contenders[y] &&
+          (urgent_q[y] == urgent_q[serve_wait_entry]) && entry_older_i[y][serve_wait_entry];
+      victim_passed |= victim_valid && victim_waiting[y] &&
+          (urgent_q[y] == urgent_q[victim_entry]) && entry_older_i[y][victim_entry];
+    end
+  end
+
+  `SLH_ASSERT(ServeOldestOfClass, !serve_passed)
+  `SLH_ASSERT(ServeFreedFirst,
+              serve_wait_valid && (serve_freed != '0) |-> serve_freed[serve_wait_entry])
+  `SLH_ASSERT(VictimCheckOldestOfClass, !victim_passed)
+`endif
   `SLH_COVER(ReadWaitsForVictim, check_valid && victim_hit)
 
 endmodule
