@@ -540,7 +540,8 @@ module slh_mem_reads
     serve_passed  = 1'b0;
     victim_passed = 1'b0;
     for (int y = 0; y < NumEntries; y++) begin
-      serve_passed |= serve_wait_valid && serve_contenders[y] &&
+      serve_passed |= serve_wait_valid && serve_waiting[y] &&
+          (serve_freed[y] == serve_freed[serve_wait_entry]) &&
           (urgent_q[y] == urgent_q[serve_wait_entry]) && entry_older_i[y][serve_wait_entry];
       victim_passed |= victim_valid && victim_waiting[y] &&
           (urgent_q[y] == urgent_q[victim_entry]) && entry_older_i[y][victim_entry];
