@@ -2,6 +2,7 @@
 # Libraries, LEF, barred cells and the SDC come from the layout variables of syn/settings.mk.
 # SYNTH_HIERARCHICAL=1 keeps every module as a level of the netlist, for reports by unit.
 # NUM_CORES sets the threads (2 by default).
+# SYNTH_STAGES_DIR keeps the stage files that eqcheck takes as hints.
 
 lassign $argv top file_list out_dir
 set params [lrange $argv 3 end]
@@ -56,7 +57,12 @@ if {[info exists ::env(NUM_CORES)] && [string is integer -strict $::env(NUM_CORE
 set_thread_count $thread_count
 read_sdc $::env(SDC_FILE)
 
-synthesize -effort medium
+set stage_words {}
+if {[info exists ::env(SYNTH_STAGES_DIR)] && $::env(SYNTH_STAGES_DIR) ne ""} {
+  file mkdir $::env(SYNTH_STAGES_DIR)
+  set stage_words [list -stages $::env(SYNTH_STAGES_DIR)]
+}
+synthesize -effort medium {*}$stage_words
 
 puts "=== results ==="
 report_results

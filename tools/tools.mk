@@ -32,3 +32,16 @@ TOOL_VERSIONS_CMD := poppy --version; gatesyn --version; laypnr --version; eqche
 
 # Router: the stock flow runs laypnr in place of openroad
 LAYOUT_EXE := $(shell command -v laypnr)
+
+# Equivalence: $(call equivalence,TOP,FILE_LIST,NETLIST,HINTS,WORK_DIR,BUDGET_S,CLOCKS,NAME=VALUE ..)
+# writes the RTL as gatesyn's reference and proves NETLIST equal to it with
+# eqcheck in WORK_DIR. HINTS is the stage folder of the synthesis that wrote
+# NETLIST, or - for none. Only eqcheck's exit 0 passes.
+define equivalence
+tools/equivalence.sh $(1) $(2) $(3) $(4) $(5) $(6) $(7) $(8)
+endef
+
+# Netlist simulation: $(call sim_netlist_args,NAME=VALUE ..) are the words of
+# a run on a netlist. The kit's cell models run without their specify blocks,
+# and the testbench takes the sizes the netlist was synthesized at.
+sim_netlist_args = -nospecify +define+SLH_NETLIST $(foreach param,$(1),-G $(param))
