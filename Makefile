@@ -44,6 +44,7 @@ MODEL_LIMIT  := 300
 MODEL_THREADS ?= 2
 
 .PHONY: all lint lint-common elab elab-common elab-check-models test model tool-versions mutants
+.PHONY: eq eq-synth netsim
 all: lint elab test
 
 # Fail when a file list names a file that does not exist
@@ -246,7 +247,8 @@ pnr: $(PNR_NETLIST)
 $(PNR_NETLIST): $(RTL_FILES) syn/slh.sdc syn/settings.mk tools/synth.tcl
 	@mkdir -p $(dir $@)
 	@echo "synth hn for the layout: log in $(dir $@)synth.log"
-	@$(call synth_run,$(TOP_hn),rtl/hn.f,$(dir $@),$(SYNTH_PARAMS_layout)) \
+	@rm -rf $(dir $@)stages
+	@SYNTH_STAGES_DIR=$(dir $@)stages $(call synth_run,$(TOP_hn),rtl/hn.f,$(dir $@),$(SYNTH_PARAMS_layout)) \
 	  > $(dir $@)synth.log 2>&1 || { tail -n 20 $(dir $@)synth.log; rm -f $@; exit 1; }
 
 $(addprefix pnr-,$(PNR_STAGES)): pnr-%: $(PNR_NETLIST)
@@ -258,3 +260,47 @@ $(addprefix pnr-,$(PNR_STAGES)): pnr-%: $(PNR_NETLIST)
 	$(call layout_stage,$*) >> $(PNR_WORK)/stage-$*.log 2>&1 \
 	  || { tail -n 30 $(PNR_WORK)/stage-$*.log; echo "ERROR: pnr $* failed"; exit 1; }; \
 	echo "pnr $*: done in $$((SECONDS - start)) s"
+
+# Netlist checks of hn at the layout sizes. eq-synth proves the layout's
+# synthesized netlist equal to the RTL, with the synthesis stages as hints.
+# make eq EQ_NETLIST=FILE checks another netlist of the same sizes, such as
+# the routed one, with hints only where EQ_HINTS names a stage folder.
+EQ_DIR     ?= $(BUILD_DIR)/eq/hn
+EQ_BUDGET  ?= 3600
+EQ_CLOCKS  := clk_i
+EQ_NETLIST ?=
+EQ_HINTS   ?= -
+
+eq-synth: $(PNR_NETLIST)
+	@$(MAKE) --no-print-directory eq EQ_NETLIST=$(PNR_NETLIST) EQ_HINTS=$(dir $(PNR_NETLIST))stages
+
+eq:
+	@if [ -z "$(EQ_NETLIST)" ]; then echo "ERROR: EQ_NETLIST names no netlist"; exit 1; fi
+	@$(call check_list,rtl/hn.f)
+	@echo "eq hn: $(EQ_NETLIST), work in $(EQ_DIR)"
+	@start=$$SECONDS; status=0; \
+	$(call equivalence,$(TOP_hn),rtl/hn.f,$(EQ_NETLIST),$(EQ_HINTS),$(EQ_DIR),$(EQ_BUDGET),$(EQ_CLOCKS),$(SYNTH_PARAMS_layout)) \
+	  || status=$$?; \
+	echo "eq hn: $$((SECONDS - start)) s in all"; exit $$status
+
+# Netlist simulation: the tests of dv/tests/netlist.txt on the same netlist,
+# with the kit's cell and macro models and every register starting unknown.
+# The testbench's probes of the RTL's inside are off in these runs.
+NETSIM_DIR   := $(BUILD_DIR)/netsim
+NETSIM_LIST  := dv/tests/netlist.txt
+CELL_MODELS  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
+                $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+NETSIM_FILES  = $(abspath $(NETSIM_DIR))/hn_netlist.f
+
+netsim: $(PNR_NETLIST) elab-check-models
+	@for file in $(CELL_MODELS); do [ -f $$file ] || { echo "ERROR: no cell model $$file"; exit 1; }; done
+	@mkdir -p $(NETSIM_DIR)
+	@{ echo "+incdir+$(abspath rtl/include)"; \
+	   grep -E '_pkg\.sv$$' rtl/hn.f | sed 's@^@$(CURDIR)/@'; \
+	   echo $(PNR_NETLIST); \
+	   for file in $(CELL_MODELS) $(SRAM_MODELS); do echo $$file; done; } > $(NETSIM_FILES)
+	$(PYTHON) dv/run_test.py --list $(NETSIM_LIST) --build-dir $(NETSIM_DIR) \
+	  --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS)) \
+	  --sim-sv '$(SIM_SV_CMD)' --sim-cocotb '$(SIM_COCOTB_CMD)' \
+	  --random-init '$(SIM_RANDOM_INIT)' \
+	  --netlist $(NETSIM_FILES) --netlist-args '$(call sim_netlist_args,$(SYNTH_PARAMS_layout))'

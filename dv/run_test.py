@@ -18,7 +18,7 @@ from pathlib import Path
 REPO = Path(__file__).resolve().parent.parent
 DEFAULT_FILES = "rtl/hn.f"
 DEFAULT_TIMEOUT = 600
-OPTION_KEYS = {"files", "random", "known", "timeout", "args"}
+OPTION_KEYS = {"files", "random", "known", "timeout", "args", "cases"}
 NAME_PATTERN = re.compile(r"[A-Za-z_][A-Za-z0-9_]*$")
 
 
@@ -37,6 +37,7 @@ class Test:
     known: str = ""
     timeout: int = DEFAULT_TIMEOUT
     args: list = field(default_factory=list)
+    cases: str = ""
     where: str = ""
 
     @property
@@ -96,6 +97,12 @@ def parse_list(path):
                 test.timeout = int(value)
             elif key == "args":
                 test.args = shlex.split(value)
+            elif key == "cases":
+                try:
+                    re.compile(value)
+                except re.error as error:
+                    raise ListError(f"{where}: bad cases pattern '{value}': {error}") from None
+                test.cases = value
         names.add(name)
         tests.append(test)
     return tests
@@ -116,6 +123,13 @@ def cocotb_environment():
         "PYGPI_PYTHON_BIN": config("--python-bin"),
         "GPI_USERS": config("--libpython") + ";" + config("--pygpi-entry-point"),
     }
+
+
+def netlist_files(test, netlist):
+    """The test's files with the RTL of the build replaced by the netlist's list."""
+    if DEFAULT_FILES not in test.files:
+        raise FileNotFoundError(f"{test.name} does not read {DEFAULT_FILES}, so no netlist can stand in")
+    return [netlist if item == DEFAULT_FILES else item for item in test.files]
 
 
 def source_words(test):
@@ -176,16 +190,19 @@ def run(test, options, gpi_environment):
     results = out / "results.xml"
 
     try:
+        if options.netlist:
+            test.files = netlist_files(test, options.netlist)
         sources = source_words(test)
     except FileNotFoundError as error:
         return Outcome(test, False, str(error), 0.0)
 
     init = []
-    if test.random:
+    if test.random and not options.netlist:
         init = command(options.random_init, seed=test.seed, module=test.random)
+    args = test.args + (shlex.split(options.netlist_args) if options.netlist else [])
     template = options.sim_cocotb if test.cocotb else options.sim_sv
     argv = command(template, sources=sources, top=test.top, seed=test.seed,
-                   init=init, args=test.args)
+                   init=init, args=args)
 
     environment = dict(os.environ)
     if test.cocotb:
@@ -193,6 +210,8 @@ def run(test, options, gpi_environment):
         if environment.get("PYTHONPATH"):
             paths.append(environment["PYTHONPATH"])
         environment.update(gpi_environment)
+        if test.cases:
+            environment["COCOTB_TEST_FILTER"] = test.cases
         environment.update({
             "COCOTB_TEST_MODULES": test.module,
             "COCOTB_TOPLEVEL": test.top,
@@ -203,6 +222,11 @@ def run(test, options, gpi_environment):
         })
 
     with log_path.open("w") as log:
+        if options.netlist:
+            log.write(f"netlist run: {options.netlist} in place of {DEFAULT_FILES}, every register "
+                      f"from x (no random start), testbench probes of the RTL's inside off\n")
+        if test.cases:
+            log.write(f"cocotb tests matching {test.cases} only\n")
         log.write(shlex.join(argv) + "\n")
         log.flush()
         try:
@@ -242,6 +266,9 @@ def main():
     parser.add_argument("--sim-sv", required=True, help="command for a self-checking testbench")
     parser.add_argument("--sim-cocotb", required=True, help="command for a cocotb test")
     parser.add_argument("--random-init", required=True, help="options for a random start state")
+    parser.add_argument("--netlist", default="",
+                        help=f"file list of a netlist that stands in for {DEFAULT_FILES}")
+    parser.add_argument("--netlist-args", default="", help="simulator words for a netlist run")
     options = parser.parse_args()
     options.build_dir = options.build_dir.resolve()
 

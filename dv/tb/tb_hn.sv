@@ -148,9 +148,13 @@ module tb_hn
 
   `TB_DRAM_CONNECT
 
+  // A netlist has its sizes built in, so it takes no parameters. The run must
+  // set SlcKib and FilterEntries to the sizes it was synthesized at.
   slh_hn_top #(
+`ifndef SLH_NETLIST
     .SlcKib       (SlcKib),
     .FilterEntries(FilterEntries)
+`endif
   ) u_dut (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
@@ -289,7 +293,11 @@ module tb_hn
     `TB_CHECK(one_dirty_owner, tb_state_check |-> dirty_count <= 1)
   end
 
-`ifdef SLH_ASSERTS_ON
+`ifdef SLH_NETLIST
+  initial begin
+    $display("tb_hn: netlist run, filter presence check off (it reads the lookup's copy)");
+  end
+`elsif SLH_ASSERTS_ON
   // Snoop filter presence covers every copy of a tracked line
 `define TB_LOOKUP u_dut.u_core.u_lookup
 

@@ -83,7 +83,7 @@ class IoPort:
 
 class Env:
     def __init__(self, dut, seed=1, slow_credits=False, dram_stalls=False, watchdog=200_000,
-                 filter_entries=4096, slc_kib=128):
+                 filter_entries=None, slc_kib=None):
         self.dut = dut
         self.clock = dut.clk_i
         # +seed_offset=N moves every seed of a test, to explore beyond the
@@ -98,6 +98,12 @@ class Env:
         self.errors = []
         self.deviations = []
         self.grant_delay = GRANT_DELAY
+        # Sizes not given follow the testbench's, which a netlist run sets to
+        # the sizes it was synthesized at
+        if filter_entries is None:
+            filter_entries = int(dut.FilterEntries.value)
+        if slc_kib is None:
+            slc_kib = int(dut.SlcKib.value)
         self.model = HomeModel(filter_entries=filter_entries, slc_kib=slc_kib)
         self.scoreboard = Scoreboard(initial_line)
         self.unchecked = set()
