@@ -285,7 +285,9 @@ eq:
 
 # Netlist simulation: the tests of dv/tests/netlist.txt on the same netlist,
 # with the kit's cell and macro models and every register starting unknown.
-# The testbench's probes of the RTL's inside are off in these runs.
+# The testbench's probes of the RTL's inside are off in these runs. A run
+# holds about 10 GB, so they go one at a time unless NETSIM_JOBS says more.
+NETSIM_JOBS  ?= 1
 NETSIM_DIR   := $(BUILD_DIR)/netsim
 NETSIM_LIST  := dv/tests/netlist.txt
 CELL_MODELS  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v \
@@ -300,7 +302,7 @@ netsim: $(PNR_NETLIST) elab-check-models
 	   echo $(PNR_NETLIST); \
 	   for file in $(CELL_MODELS) $(SRAM_MODELS); do echo $$file; done; } > $(NETSIM_FILES)
 	$(PYTHON) dv/run_test.py --list $(NETSIM_LIST) --build-dir $(NETSIM_DIR) \
-	  --jobs $(JOBS) $(if $(TESTS),--tests $(TESTS)) \
+	  --jobs $(NETSIM_JOBS) $(if $(TESTS),--tests $(TESTS)) \
 	  --sim-sv '$(SIM_SV_CMD)' --sim-cocotb '$(SIM_COCOTB_CMD)' \
 	  --random-init '$(SIM_RANDOM_INIT)' \
 	  --netlist $(NETSIM_FILES) --netlist-args '$(call sim_netlist_args,$(SYNTH_PARAMS_layout))'
