@@ -266,6 +266,32 @@ begin
   written.valid := false;
 end;
 
+-- Fields that no rule reads again are cleared, so that states which differ
+-- only in them merge. An entry past lookup is never ordered against an entry
+-- of another line again, and an entry that only waits for its
+-- back-invalidation is done with its own line.
+procedure ClearDeadFields();
+begin
+  for e: Entry do
+    if tracker[e].phase = Hold | tracker[e].phase = Write | tracker[e].phase = Retire then
+      undefine tracker[e].met_bi;
+      for f: Entry do
+        if tracker[e].phase = Retire | tracker[f].phase = Free | tracker[f].phase = Retire then
+          older[e][f] := false;
+        elsif tracker[f].line != tracker[e].line then
+          older[e][f] := false;
+        end;
+      end;
+    end;
+    if tracker[e].phase = Retire then
+      undefine tracker[e].line;
+      undefine tracker[e].op;
+      undefine tracker[e].requester;
+      undefine tracker[e].pred;
+    end;
+  end;
+end;
+
 -- One clock cycle. Every decision below is taken from the registers as they
 -- stand at the start of the cycle, and all of them are written at its end.
 procedure Cycle();
@@ -756,6 +782,8 @@ begin
   elsif since_admit < ADMIT_GAP then
     since_admit := since_admit + 1;
   end;
+
+  ClearDeadFields();
 
   -- Retire entries that are done with their line and their back-invalidation
   for f: Entry do
