@@ -39,7 +39,11 @@ SRAM_MODELS    := $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_1P_core_behavioral_bm_
                   $(wildcard $(SRAM_MODEL_DIR)/RM_IHPSG13_2P_*x*_c2*.v)
 
 MODELS       := $(wildcard model/*.m)
-MODEL_CFLAGS := -std=gnu11 -O2 -mcx16
+# Unpacked queue entries, no scalarset permutation tracking and -O3 about
+# halve the checker's CPU time. Traces then show permuted cluster, line and
+# entry names, so set MODEL_RUMUR_FLAGS empty to read a counterexample.
+MODEL_RUMUR_FLAGS ?= --pack-state off --scalarset-schedules off --set-capacity 67108864
+MODEL_CFLAGS := -std=gnu11 -O3 -mcx16
 MODEL_LIMIT  := 300
 MODEL_THREADS ?= 2
 
@@ -166,11 +170,11 @@ model:
 	for source in $(MODELS); do \
 	  name=$$(basename $$source .m); out=$(BUILD_DIR)/model/$$name; \
 	  echo "model $$name: log in $$out.log"; \
-	  if ! rumur --threads $(MODEL_THREADS) --output $$out.c $$source || ! gcc $(MODEL_CFLAGS) -o $$out $$out.c -lpthread; then \
+	  if ! rumur --threads $(MODEL_THREADS) $(MODEL_RUMUR_FLAGS) --output $$out.c $$source || ! gcc $(MODEL_CFLAGS) -o $$out $$out.c -lpthread; then \
 	    echo "ERROR: model $$name does not build"; failed=1; continue; \
 	  fi; \
 	  start=$$SECONDS; status=0; \
-	  timeout $(MODEL_LIMIT) $$out > $$out.log 2>&1 || status=$$?; \
+	  timeout $(MODEL_LIMIT) stdbuf -oL $$out > $$out.log 2>&1 || status=$$?; \
 	  tail -n 12 $$out.log; \
 	  if [ $$status -eq 124 ]; then echo "ERROR: model $$name ran past $(MODEL_LIMIT) s"; failed=1; \
 	  elif [ $$status -ne 0 ]; then echo "ERROR: model $$name failed (exit $$status)"; failed=1; \
