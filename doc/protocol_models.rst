@@ -19,9 +19,18 @@ own snoop round returns replaces the passed line.
 
 ``make model`` runs both. It turns each model into C with rumur (the Debian
 package ``rumur``) for ``MODEL_THREADS`` threads (2 unless set), compiles it
-with ``gcc -O2 -mcx16`` and runs the checker with a limit of five minutes.
+with ``gcc -O3 -mcx16`` and runs the checker with a limit of five minutes.
 The checker exits with 1 on any error, including a ``cover`` that is never
 reached.
+
+Rumur is run with ``--pack-state off``, ``--scalarset-schedules off`` and a
+64 MB initial state set (``MODEL_RUMUR_FLAGS``). Together with ``-O3`` this
+took the CPU time of a bounded run of ``pipeline.m`` from 6.2 s to 3.3 s,
+with the same states and rules. The options change no result, but a
+counterexample trace then shows clusters, lines and entries under permuted
+names, so set ``MODEL_RUMUR_FLAGS`` empty to read one. The checker's output
+is line buffered, so a run stopped by the limit still leaves its last
+progress report in the log.
 
 .. list-table:: Results on 2 threads of the shared 8-core machine
    :header-rows: 1
@@ -96,23 +105,65 @@ reached.
      - more than 1,804,000
      - stopped, last report at 581 s
      - no error, not finished
+   * - ``pipeline.m``
+     - admission at most every second cycle, with the faster rumur and gcc
+       options, no limit
+     - 3
+     - 3,063,512
+     - 10,258,850
+     - 1,398 s (366 s of CPU)
+     - no error, every cover met
+   * - ``pipeline.m``
+     - the same, with dead fields cleared, no limit
+     - 1
+     - 998,804
+     - 3,115,758
+     - 425 s (122 s of CPU)
+     - no error, every cover met
+   * - ``protocol.m``
+     - without WriteCleanFull, CleanShared, MakeUnique and Evict, with the
+       faster options, no limit
+     - 3
+     - 2,833,509
+     - 15,657,263
+     - 822 s (258 s of CPU)
+     - no error, every cover met
+   * - ``pipeline.m``
+     - with dead fields cleared, by ``make model``
+     - 2 to 4
+     - 998,804
+     - 3,115,758
+     - 131 s, 69 s and 105 s
+     - no error, every cover met, passed
+   * - ``protocol.m``
+     - without the four requests, by ``make model``
+     - 4 to 6
+     - 2,833,509
+     - 15,657,263
+     - 163 s, 169 s and 195 s
+     - no error, every cover met, passed
 
 The machine is shared, and its load average moved between about 7 and 30
-during these runs, so the same run can take twice as long from one hour to
-the next. The times above are therefore only a guide to the margin.
+during the first runs and between 33 and 41 during the three runs without
+a limit, so the same run can take three times as long from one hour to the
+next. The CPU
+time of the checker is the steadier figure. The times above are therefore
+only a guide to the margin.
 
-``make model`` does not pass today. ``pipeline.m`` finished once, 2 s over
-the limit, and its second run, by ``make model`` under a heavier load, was
-stopped by the limit. No configuration of ``protocol.m`` with line passing that
-we tried has finished within the limit on 2 threads. Every one was still
-growing when it was stopped, and the smallest, with only ReadShared,
-ReadUnique, CleanUnique and WriteBackFull left as requests, had explored
-more than 2.45 million states when ``make model`` stopped it, and was still
-growing. At the rate of about 2,300 to 10,000 states
-a second that 2 threads reached here, a run inside five minutes holds at
-most about 0.7 to 3 million states. The next cut would be one request in
-flight beside a back-invalidation, which loses the two-request races that
-most of the counterexamples below need, so we have not taken it.
+``make model`` passes when the machine is not loaded too heavily. In three
+runs after these changes, at load averages between about 9 and 30,
+``pipeline.m`` took 69 s to 131 s and ``protocol.m`` 163 s to 195 s. The
+same checkers need about 122 s and 258 s of CPU time, so each finishes
+within the limit when its two threads get about half a core each or more.
+Neither does at a load average near 40, as the runs without a limit above
+show.
+
+``protocol.m`` runs in ``make model`` with ReadShared, ReadUnique,
+CleanUnique and WriteBackFull only. With every request on, no run has
+finished, and the last one had explored more than 2 million states after
+429 s. The next cut would be one request in flight beside a
+back-invalidation, which loses the two-request races that most of the
+counterexamples below need, so we have not taken it.
 
 Message model
 -------------
@@ -285,7 +336,17 @@ line is released at once and reads after the write.
 
 The scheduler admits one transaction per 8-cycle slot. The model admits
 one every second cycle at most (``ADMIT_GAP`` is 1), which still covers
-every timing of the design and keeps the run inside five minutes.
+every timing of the design and gave the smallest run of the gaps we tried.
+
+At the end of each cycle the model clears the fields that no rule reads
+again, so that states which differ only in them are one state. An entry
+that only waits for its back-invalidation keeps no line, operation,
+requester or predecessor. An entry past lookup forgets whether it met a
+back-invalidation, and it keeps its admission order only against live
+entries of its own line, because it is never issued again and the order
+checks and owed writes compare entries of one line. The order of the
+other entries against it is kept, which one cover reads. This took the run
+from 3,063,512 to 998,804 states with the same result.
 
 The model checks that
 
@@ -434,10 +495,10 @@ Counterexamples
 The runs with line passing in the table found no counterexample. PM-10
 and LP-6 below come from runs with rule 23 or rule 24 undone, which show
 that the new data checks can fail. The other cases come from the models
-before line passing. No run of
-``protocol.m`` with line passing has finished, so its state space has not
-been covered completely in any configuration, and a counterexample may
-still lie in the part it did not reach.
+before line passing. ``protocol.m`` with line passing has finished only
+without WriteCleanFull, CleanShared, MakeUnique and Evict. With those
+requests on, its state space has not been covered completely, and a
+counterexample may still lie in the part it did not reach.
 
 Each counterexample below is what rumur reported, shortened to the steps
 that matter, and each one was reproduced at the end against the final
