@@ -10,7 +10,8 @@
 module slh_mem_persist
   import slh_pkg::*;
 #(
-    parameter int unsigned WriteDepth = 16
+    parameter int unsigned WriteDepth = 16,
+    parameter int unsigned Depth      = NumEntries
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,7 +34,6 @@ module slh_mem_persist
     output mem_write_done_t done_o
 );
 
-  localparam int unsigned Depth = NumEntries;
   localparam int unsigned IndexWidth = $clog2(Depth);
   localparam int unsigned SlotWidth = $clog2(WriteDepth);
 

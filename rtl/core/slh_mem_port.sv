@@ -1,19 +1,20 @@
 // Memory port: AXI4 master to the DRAM controller
 //
-// Writes are whole lines and wait in one queue until their B response, so a
-// read of a queued line is answered from the queue. They go out on AWID 0 in
-// queue order, except that the copy of a clean to physical storage goes on
-// AWID 1 as soon as the writes of its line already at DRAM have their B,
-// drops the older writes of its line not yet sent, and holds later ones of
-// its line until its own B. The line data sits in two banks of two-port SRAM,
-// and W sends from a two-line buffer that is filled ahead of it.
+// Writes are whole lines and wait in one queue until their B response, so a read of a
+// queued line is answered from the queue. They go out on AWID 0 in queue order, except
+// that the copy of a clean to physical storage goes on AWID 1 as soon as the writes of
+// its line already at DRAM have their B, drops the older writes of its line not yet
+// sent, and holds later ones of its line until its own B. The line data sits in two
+// banks of two-port SRAM, and W sends from a two-line buffer that is filled ahead of it.
 `include "slh_assert.svh"
 
 module slh_mem_port
   import slh_pkg::*;
 #(
-    parameter int unsigned WriteDepth  = 32,
-    parameter int unsigned VictimDepth = 4
+    parameter int unsigned WriteDepth    = 32,
+    parameter int unsigned VictimDepth   = 4,
+    parameter int unsigned InflightDepth = 16,
+    parameter int unsigned PersistDepth  = NumEntries
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -79,7 +80,6 @@ module slh_mem_port
   localparam int unsigned BankAddrWidth = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned BufferLines = 2;
   localparam int unsigned NumWriteIds = 2;
-  localparam int unsigned InflightDepth = 16;
   localparam int unsigned InflightIndexWidth = $clog2(InflightDepth);
   localparam logic [7:0] BurstLen = 8'(BeatsPerLine - 1);
   localparam logic [2:0] BurstSize = 3'($clog2(BeatBytes));
@@ -622,7 +622,8 @@ module slh_mem_port
   end
 
   slh_mem_persist #(
-      .WriteDepth(WriteDepth)
+      .WriteDepth(WriteDepth),
+      .Depth     (PersistDepth)
   ) u_persist (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -713,6 +714,20 @@ module slh_mem_port
   `SLH_ASSERT(WForQueuedLine, dram_w_valid_o |-> wq_valid_q[buffer_slot_q[buffer_head_q]])
   `SLH_ASSERT(BForQueuedLine, b_fire |-> wq_valid_q[b_slot] && wq_issued_q[b_slot])
   `SLH_ASSERT(HeadIsOldest, wq_count_q != '0 |-> (head_pick.found || (head_skip == wq_count_q)))
+
+  // Buffer lines are distinct queued lines that were fetched, and AW goes out
+  // for them in buffer order
+  `SLH_ASSERT(IssuedIsQueued, (wq_issued_q & ~wq_valid_q) == '0)
+  `SLH_ASSERT(BufferHeadIssued, buffer_count_q != '0 |-> wq_issued_q[buffer_slot_q[buffer_head_q]])
+  `SLH_ASSERT(BufferNextIssued,
+              buffer_count_q == 2'd2 |-> wq_issued_q[buffer_slot_q[!buffer_head_q]])
+  `SLH_ASSERT(BufferSlotsDistinct, buffer_count_q == 2'd2 |-> buffer_slot_q[0] != buffer_slot_q[1])
+  `SLH_ASSERT(BufferAwOnHeadLine, buffer_aw_q[buffer_head_q] |-> buffer_count_q != '0)
+  `SLH_ASSERT(BufferAwOnNextLine,
+              buffer_aw_q[!buffer_head_q] |-> buffer_count_q == 2'd2 && buffer_aw_q[buffer_head_q])
+  `SLH_ASSERT(FetchBankOfSlot, fetch_pending_q |-> fetch_bank_q == buffer_slot_q[fetch_index_q][0])
+  `SLH_ASSERT(BurstBehindItsAw,
+              w_beat_q != '0 |-> buffer_count_q != '0 && buffer_aw_q[buffer_head_q])
 
 `ifdef SLH_ASSERTS_ON
   // Per line, DRAM sees the writes in queue order: a write never starts on
