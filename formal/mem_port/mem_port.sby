@@ -1,17 +1,16 @@
-# Memory port: bounded check and cover points
+# Memory port: unbounded proof and cover points
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 10
+prove: mode prove
 cover: mode cover
 cover: depth 12
 
 [engines]
-bmc: smtbmc yices
+prove: abc pdr
 cover: smtbmc yices
 
 [script]

@@ -49,6 +49,13 @@ module slh_mem_port_formal
   localparam int unsigned TagBits = GenBits + SlotBits;
   localparam int unsigned EntryBits = $clog2(UsedEntries);
   localparam int unsigned NumWriteIds = 2;
+  localparam int unsigned WriteCountBits = $clog2(WriteDepth + 1);
+
+  // At most WriteDepth writes are live and one clean to physical storage is
+  // open, so neither the in-flight lists nor the persist records ever fill
+  // and the port behaves as at its full sizes
+  localparam int unsigned InflightDepth = WriteDepth;
+  localparam int unsigned PersistDepth = 2;
 
   // AW runs at most two lines ahead of the W burst that starts next
   localparam int unsigned AwAhead = 2;
@@ -69,27 +76,27 @@ module slh_mem_port_formal
 
   // Reference queue. A write is live from its push to its B, or until it is
   // dropped. Slots are numbered in push order, the tracker's line first.
-  slot_mask_t                                   live_q;
-  slot_mask_t                                   lane_q;
-  slot_mask_t                                   promoted_q;
-  slot_mask_t                                   droppable_q;
-  slot_mask_t                                   sent_q;
-  slot_mask_t                                   done_q;
-  slot_mask_t                                   id_q;
-  narrow_line_t [WriteDepth-1:0]                line_q;
-  gen_t         [WriteDepth-1:0]                gen_q;
-  logic         [WriteDepth-1:0][WriteDepth-1:0] older_q;
-  slot_t                                        tail_q;
+  slot_mask_t                                     live_q;
+  slot_mask_t                                     lane_q;
+  slot_mask_t                                     promoted_q;
+  slot_mask_t                                     droppable_q;
+  slot_mask_t                                     sent_q;
+  slot_mask_t                                     done_q;
+  slot_mask_t                                     id_q;
+  narrow_line_t [ WriteDepth-1:0]                 line_q;
+  gen_t         [ WriteDepth-1:0]                 gen_q;
+  logic         [ WriteDepth-1:0][WriteDepth-1:0] older_q;
+  slot_t                                          tail_q;
 
   // Inputs to the port
-  logic                                         wr_ready;
-  logic                                         victim_ready;
-  mem_read_t                                    rd;
-  mem_write_t                                   wr;
-  mem_write_t                                   victim;
-  line_addr_t   [ VictimDepth+1:0]              victim_line;
-  dram_b_t                                      dram_b;
-  dram_r_t                                      dram_r;
+  logic                                           wr_ready;
+  logic                                           victim_ready;
+  mem_read_t                                      rd;
+  mem_write_t                                     wr;
+  mem_write_t                                     victim;
+  line_addr_t   [VictimDepth+1:0]                 victim_line;
+  dram_b_t                                        dram_b;
+  dram_r_t                                        dram_r;
 
   // A token is a persist with no strobes and takes no slot
   function automatic mem_write_t make_write(narrow_line_t line, logic persist, logic token,
@@ -167,8 +174,10 @@ module slh_mem_port_formal
   );
 
   slh_mem_port #(
-      .WriteDepth (WriteDepth),
-      .VictimDepth(VictimDepth)
+      .WriteDepth   (WriteDepth),
+      .VictimDepth  (VictimDepth),
+      .InflightDepth(InflightDepth),
+      .PersistDepth (PersistDepth)
   ) dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
@@ -219,10 +228,10 @@ module slh_mem_port_formal
   logic r_fire;
 
   assign aw_fire = dram_aw_valid && dram_aw_ready_i;
-  assign w_fire = dram_w_valid && dram_w_ready_i;
-  assign b_fire = dram_b_valid_i && dram_b_ready;
+  assign w_fire  = dram_w_valid && dram_w_ready_i;
+  assign b_fire  = dram_b_valid_i && dram_b_ready;
   assign ar_fire = dram_ar_valid && dram_ar_ready_i;
-  assign r_fire = dram_r_valid_i && dram_r_ready;
+  assign r_fire  = dram_r_valid_i && dram_r_ready;
 
   // AWs whose W burst has not started, in AW order
   narrow_line_t [AwAhead-1:0] aw_line_q;
@@ -254,12 +263,12 @@ module slh_mem_port_formal
   assign w_id = aw_id_q[aw_head_q];
 
   // Writes at DRAM per write ID, in AW order, so a B names its write
-  slot_t [NumWriteIds-1:0][WriteDepth-1:0] b_slot_q;
-  slot_t [NumWriteIds-1:0]                 b_head_q;
-  logic  [NumWriteIds-1:0][  SlotBits:0]   b_count_q;
-  slot_t                                   b_slot;
-  logic                                    b_error;
-  slot_mask_t                              b_mask;
+  slot_t      [NumWriteIds-1:0][WriteDepth-1:0] b_slot_q;
+  slot_t      [NumWriteIds-1:0]                 b_head_q;
+  logic       [NumWriteIds-1:0][    SlotBits:0] b_count_q;
+  slot_t                                        b_slot;
+  logic                                         b_error;
+  slot_mask_t                                   b_mask;
 
   assign b_slot  = b_slot_q[dram_b_id_i][b_head_q[dram_b_id_i]];
   assign b_error = dram_b_resp_i != AxiRespOkay;
@@ -284,9 +293,9 @@ module slh_mem_port_formal
   assign freed = b_mask | kill;
 
   // Youngest live write of a line, not freed in this cycle
-  function automatic logic [SlotBits:0] youngest(slot_mask_t live, narrow_line_t [WriteDepth-1:0] lines,
-                                                 logic [WriteDepth-1:0][WriteDepth-1:0] older,
-                                                 narrow_line_t line);
+  function automatic logic [SlotBits:0] youngest(
+      slot_mask_t live, narrow_line_t [WriteDepth-1:0] lines,
+      logic [WriteDepth-1:0][WriteDepth-1:0] older, narrow_line_t line);
     logic [SlotBits:0] pick;
     pick = '0;
     for (int k = 0; k < WriteDepth; k++) begin
@@ -305,14 +314,14 @@ module slh_mem_port_formal
   endfunction
 
   // The open clean to physical storage and the write whose B it waits for
-  logic                    persist_open_q;
-  logic                    persist_token_q;
-  narrow_line_t            persist_line_q;
-  logic                    persist_wait_q;
-  slot_t                   persist_slot_q;
-  logic                    persist_error_q;
-  logic                    persist_push;
-  logic [SlotBits:0]       token_target;
+  logic                      persist_open_q;
+  logic                      persist_token_q;
+  narrow_line_t              persist_line_q;
+  logic                      persist_wait_q;
+  slot_t                     persist_slot_q;
+  logic                      persist_error_q;
+  logic                      persist_push;
+  logic         [SlotBits:0] token_target;
 
   assign persist_push = wr_taken && wr_persist_i;
   assign token_target = youngest(live_q & ~freed, line_q, older_q, wr_line_i);
@@ -408,8 +417,8 @@ module slh_mem_port_formal
         aw_head_q <= !aw_head_q;
       end
       if (aw_fire) begin
-        aw_line_q[aw_head_q ^ aw_count_q[0]] <= aw_line;
-        aw_id_q[aw_head_q ^ aw_count_q[0]] <= aw_id;
+        aw_line_q[aw_head_q^aw_count_q[0]] <= aw_line;
+        aw_id_q[aw_head_q^aw_count_q[0]]   <= aw_id;
       end
       aw_count_q <= aw_count_q + 2'(aw_fire) - 2'(pair);
       for (int id = 0; id < NumWriteIds; id++) begin
@@ -582,6 +591,57 @@ module slh_mem_port_formal
     end
   end
 
+  // State of the port that the invariants below compare with the reference
+  function automatic logic carries_tag(line_t data, tag_t tag);
+    logic match;
+    match = 1'b1;
+    for (int b = 0; b < BeatsPerLine; b++) begin
+      match = match && (data[BeatWidth*b+:8] == 8'({tag, 2'(b)}));
+    end
+    return match;
+  endfunction
+
+  // Read states of slh_mem_reads, whose enum a hierarchical name cannot reach
+  localparam logic [2:0] ReadIdle = 3'd0;
+  localparam logic [2:0] ReadVictim = 3'd1;
+  localparam logic [2:0] ReadAddress = 3'd2;
+  localparam logic [2:0] ReadDram = 3'd3;
+  localparam logic [2:0] ReadServe = 3'd4;
+
+  line_t [WriteDepth-1:0] slot_data;
+
+  for (genvar k = 0; k < WriteDepth; k++) begin : gen_slot_data
+    assign slot_data[k] = dut.gen_bank[k%2].u_ram.gen_registers.mem_q[k/2];
+  end
+
+  logic        [        1:0] buffer_valid;
+  tag_t        [        1:0] buffer_tag;
+  logic        [        1:0] aw_pending;
+  int unsigned               aw_pending_on[NumWriteIds];
+  logic        [AwAhead-1:0] aw_rank;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      buffer_valid[i] = (i == 32'(dut.buffer_head_q)) ? (dut.buffer_count_q != '0) :
+          (dut.buffer_count_q == 2'd2);
+      buffer_tag[i] = {gen_q[dut.buffer_slot_q[i]], dut.buffer_slot_q[i]};
+      aw_pending[i] = dut.buffer_aw_q[i] && !((i == 32'(dut.buffer_head_q)) && (w_beat_q != '0));
+    end
+    for (int id = 0; id < NumWriteIds; id++) begin
+      aw_pending_on[id] = 0;
+      for (int i = 0; i < 2; i++) begin
+        if (aw_pending[i] && (dut.buffer_lane_q[i] == 1'(id))) begin
+          aw_pending_on[id] += 1;
+        end
+      end
+    end
+    aw_rank = '0;
+    if (aw_pending[aw_head_q] && aw_pending[!aw_head_q] &&
+        (aw_id_q[aw_head_q] == aw_id_q[!aw_head_q])) begin
+      aw_rank[1] = 1'b1;
+    end
+  end
+
   // Properties
   always_comb begin
     if (rst_n) begin
@@ -704,6 +764,217 @@ module slh_mem_port_formal
           if (live_q[k]) begin
             assert (dram_ar.addr[AddrWidth-1:LineOffsetWidth] != line_addr_t'(line_q[k]));
           end
+        end
+      end
+
+      // The assertions from here to the cover points are invariants that tie
+      // the port's state to the reference. The engine proves them with the
+      // properties, and the properties are inductive only with them.
+
+      // Queue slots against the reference
+      assert (tail_q == dut.wq_tail_q);
+      assert (w_beat_q == dut.w_beat_q);
+      for (int k = 0; k < WriteDepth; k++) begin
+        if (dut.wq_valid_q[k]) begin
+          assert (live_q[k] && (dut.wq_line_q[k] == line_addr_t'(line_q[k])));
+        end
+        if (live_q[k] && !dut.wq_valid_q[k]) begin
+          assert (droppable_q[k] && !sent_q[k]);
+        end
+        // With two slots the W buffer takes every write as it is pushed, so
+        // the port drops none and frees a slot exactly when the reference does
+        if (WriteDepth == 2) begin
+          assert (live_q[k] == dut.wq_valid_q[k]);
+        end
+        if (live_q[k]) begin
+          assert (carries_tag(slot_data[k], {gen_q[k], slot_t'(k)}));
+        end
+        if (live_q[k] && sent_q[k]) begin
+          assert (dut.wq_valid_q[k] && dut.wq_issued_q[k] && (id_q[k] == dut.wq_lane_q[k]));
+        end
+        if (live_q[k] && dut.wq_issued_q[k] && !sent_q[k]) begin
+          assert ((buffer_valid[0] && (dut.buffer_slot_q[0] == slot_t'(k))) ||
+                  (buffer_valid[1] && (dut.buffer_slot_q[1] == slot_t'(k))));
+        end
+        if (live_q[k] && sent_q[k] && !done_q[k]) begin
+          assert ((w_beat_q != '0) && (dut.buffer_slot_q[dut.buffer_head_q] == slot_t'(k)));
+        end
+      end
+
+      // Reference order and flags
+      for (int k = 0; k < WriteDepth; k++) begin
+        assert (!older_q[k][k]);
+        if (live_q[k] && done_q[k]) begin
+          assert (sent_q[k]);
+        end
+        for (int j = 0; j < WriteDepth; j++) begin
+          if ((j != k) && dut.wq_valid_q[j] && dut.wq_valid_q[k]) begin
+            assert (older_q[j][k] == (slot_t'(slot_t'(j) - dut.wq_head_q) <
+                                      slot_t'(slot_t'(k) - dut.wq_head_q)));
+            if (older_q[j][k] && (line_q[j] == line_q[k]) && dut.wq_issued_q[k]) begin
+              assert (dut.wq_issued_q[j]);
+            end
+          end
+        end
+      end
+
+      // Queue window and slot flags
+      assert ((dut.wq_count_q <= WriteCountBits'(WriteDepth)) &&
+              (dut.wq_tail_q == dut.wq_head_q + slot_t'(dut.wq_count_q)));
+      for (int k = 0; k < WriteDepth; k++) begin
+        if (dut.wq_valid_q[k]) begin
+          assert (32'(slot_t'(slot_t'(k) - dut.wq_head_q)) < 32'(dut.wq_count_q));
+          if (lane_q[k]) begin
+            assert (dut.wq_lane_q[k]);
+          end
+          if (dut.wq_lane_q[k]) begin
+            assert (lane_q[k] || promoted_q[k]);
+          end
+        end
+        assert (!dut.wq_lane_q[k] || dut.wq_valid_q[k]);
+        assert (!dut.wq_issued_q[k] || dut.wq_valid_q[k]);
+        if (dut.wq_valid_q[k] && dut.wq_wait_q[k]) begin
+          assert (dut.wq_valid_q[dut.wq_wait_slot_q[k]] && !dut.wq_issued_q[k] &&
+                  older_q[dut.wq_wait_slot_q[k]][k] &&
+                  (line_q[dut.wq_wait_slot_q[k]] == line_q[k]));
+        end
+      end
+
+      // W buffer against the reference
+      assert (dut.buffer_count_q <= 2'd2);
+      assert (aw_head_q == (dut.buffer_head_q ^ (w_beat_q != '0)));
+      assert (aw_count_q == 2'(aw_pending[0]) + 2'(aw_pending[1]));
+      if (dut.buffer_aw_q[!dut.buffer_head_q]) begin
+        assert (dut.buffer_aw_q[dut.buffer_head_q]);
+      end
+      if (buffer_valid == 2'b11) begin
+        assert (dut.buffer_slot_q[0] != dut.buffer_slot_q[1]);
+      end
+      if (w_beat_q != '0) begin
+        assert (buffer_valid[dut.buffer_head_q] && dut.buffer_aw_q[dut.buffer_head_q]);
+        assert (w_tag_q == buffer_tag[dut.buffer_head_q]);
+        assert (!done_q[dut.buffer_slot_q[dut.buffer_head_q]]);
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (dut.buffer_aw_q[i]) begin
+          assert (buffer_valid[i]);
+        end
+        if (buffer_valid[i]) begin
+          assert (live_q[buffer_tag[i][SlotBits-1:0]] && dut.wq_valid_q[dut.buffer_slot_q[i]] &&
+                  dut.wq_issued_q[dut.buffer_slot_q[i]]);
+          assert (sent_q[dut.buffer_slot_q[i]] == ((i == 32'(dut.buffer_head_q)) && (w_beat_q != '0)));
+          assert (dut.buffer_lane_q[i] == dut.wq_lane_q[dut.buffer_slot_q[i]]);
+          if (!(dut.fetch_pending_q && (dut.fetch_index_q == 1'(i)))) begin
+            assert (carries_tag(dut.buffer_q[i], buffer_tag[i]));
+          end
+        end
+        if (aw_pending[i]) begin
+          assert ((aw_line_q[i] == line_q[dut.buffer_slot_q[i]]) &&
+                  (aw_id_q[i] == dut.buffer_lane_q[i]));
+        end
+      end
+      if (dut.fetch_pending_q) begin
+        assert (buffer_valid[dut.fetch_index_q]);
+        assert (dut.fetch_bank_q == dut.buffer_slot_q[dut.fetch_index_q][0]);
+        assert (carries_tag(dut.bank_read_data[dut.fetch_bank_q], buffer_tag[dut.fetch_index_q]));
+      end
+
+      // Writes at DRAM against the reference
+      assert ($countones(live_q & sent_q) == 32'(b_count_q[0]) + 32'(b_count_q[1]));
+      assert (32'(b_count_q[0]) + 32'(b_count_q[1]) + aw_pending_on[0] + aw_pending_on[1] <=
+              WriteDepth);
+      for (int id = 0; id < NumWriteIds; id++) begin
+        assert (dut.inflight_head_q[id] == b_head_q[id]);
+        assert (32'(dut.inflight_count_q[id]) == 32'(b_count_q[id]) + aw_pending_on[id]);
+        for (int j = 0; j < WriteDepth; j++) begin
+          if (j < 32'(b_count_q[id])) begin
+            assert (dut.inflight_slot_q[id][b_head_q[id]+slot_t'(j)] ==
+                    b_slot_q[id][b_head_q[id]+slot_t'(j)]);
+            for (int i = 0; i < j; i++) begin
+              assert (b_slot_q[id][b_head_q[id]+slot_t'(i)] != b_slot_q[id][b_head_q[id]+slot_t'(j)]);
+            end
+            assert (live_q[b_slot_q[id][b_head_q[id]+slot_t'(j)]] &&
+                    sent_q[b_slot_q[id][b_head_q[id]+slot_t'(j)]] &&
+                    (id_q[b_slot_q[id][b_head_q[id]+slot_t'(j)]] == 1'(id)));
+          end
+        end
+      end
+      for (int a = 0; a < AwAhead; a++) begin
+        if (aw_pending[aw_head_q^1'(a)]) begin
+          assert (dut.inflight_slot_q[aw_id_q[aw_head_q^1'(a)]][
+                  b_head_q[aw_id_q[aw_head_q^1'(a)]] + slot_t'(b_count_q[aw_id_q[aw_head_q^1'(a)]]) +
+                  slot_t'(aw_rank[a])] == dut.buffer_slot_q[aw_head_q^1'(a)]);
+        end
+      end
+
+      // Reads against the reference
+      for (int e = 0; e < NumEntries; e++) begin
+        if (e >= UsedEntries) begin
+          assert (dut.u_reads.state_q[e] == ReadIdle);
+        end
+      end
+      for (int e = 0; e < UsedEntries; e++) begin
+        assert (at_dram_q[e] == (dut.u_reads.state_q[e] == ReadDram));
+        assert (rd_busy_q[e] == ((dut.u_reads.state_q[e] != ReadIdle) ||
+                                 (dut.serve_pending_q && (dut.serve_pending_entry_q == entry_t'(e))) ||
+                                 (queue_line_valid && (queue_line.entry == entry_t'(e)))));
+        if (rd_busy_q[e]) begin
+          assert (dut.u_reads.line_q[e] == line_addr_t'(rd_line_q[e]));
+        end
+        if (rd_busy_q[e] && !at_dram_q[e]) begin
+          assert (rd_beats_q[e] == '0);
+        end
+        if (!at_dram_q[e]) begin
+          assert (dut.u_reads.r_beat_q[e] == '0);
+        end
+        if (at_dram_q[e]) begin
+          assert ((rd_beats_q[e] == r_beats_q[e]) && (r_beats_q[e] < 3'(BeatsPerLine)) &&
+                  (dut.u_reads.r_beat_q[e] == beat_index_t'(r_beats_q[e])));
+        end
+        assert (dut.u_reads.state_q[e] <= ReadServe);
+        for (int k = 0; k < WriteDepth; k++) begin
+          if (rd_busy_q[e] && guard_q[e][k]) begin
+            assert (live_q[k] && (line_q[k] == rd_line_q[e]));
+          end
+        end
+        if ((dut.u_reads.state_q[e] == ReadAddress) || at_dram_q[e]) begin
+          assert (guard_q[e] == '0);
+        end
+        if ((dut.u_reads.state_q[e] == ReadAddress) &&
+            !(ar_wait_q && (dut.u_reads.ar_held_entry_q == entry_t'(e)))) begin
+          for (int k = 0; k < WriteDepth; k++) begin
+            assert (!live_q[k] || (line_q[k] != rd_line_q[e]));
+          end
+        end
+        if ((dut.u_reads.state_q[e] == ReadVictim) || (dut.u_reads.state_q[e] == ReadAddress) ||
+            at_dram_q[e]) begin
+          assert (!arrived_hit_q[e]);
+        end
+      end
+
+      // Read return path and held AR
+      if (dut.serve_pending_q) begin
+        assert (dut.serve_pending_entry_q < entry_t'(UsedEntries));
+      end
+      assert (dut.u_reads.ar_held_q == ar_wait_q);
+      if (ar_wait_q) begin
+        assert ((dut.u_reads.ar_held_entry_q < entry_t'(UsedEntries)) &&
+                (dut.u_reads.state_q[dut.u_reads.ar_held_entry_q] == ReadAddress) &&
+                (ar_last_q.id == DramIdWidth'(dut.u_reads.ar_held_entry_q)));
+      end
+
+      // Persist records against the reference
+      for (int r = 0; r < PersistDepth; r++) begin
+        assert (dut.u_persist.valid_q[r] == (persist_open_q && (r == 32'(dut.u_persist.head_q))));
+      end
+      assert (dut.u_persist.tail_q == (dut.u_persist.head_q + 1'(persist_open_q)));
+      if (persist_open_q) begin
+        assert ((dut.u_persist.wait_q[dut.u_persist.head_q] == persist_wait_q) &&
+                (dut.u_persist.token_q[dut.u_persist.head_q] == persist_token_q) &&
+                (dut.u_persist.error_q[dut.u_persist.head_q] == persist_error_q) &&
+                (dut.u_persist.line_q[dut.u_persist.head_q] == line_addr_t'(persist_line_q)));
+        if (persist_wait_q) begin
+          assert (dut.u_persist.wait_slot_q[dut.u_persist.head_q] == persist_slot_q);
         end
       end
 
