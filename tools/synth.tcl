@@ -56,6 +56,14 @@ if {[info exists ::env(NUM_CORES)] && [string is integer -strict $::env(NUM_CORE
 set_thread_count $thread_count
 read_sdc $::env(SDC_FILE)
 
+# Buffer trees on wide data nets
+# By default gatesyn leaves nets with many data pins to the layout, so an SRAM
+# address could stay on one small gate with 16 macros behind it. pin_trees 4
+# makes it build those trees against the SDC's transition and fan-out limits,
+# and hand_over 0 keeps them in the netlist, because syn/sta.tcl times the
+# netlist as written.
+set_layout_estimate -figures {pin_trees 4 hand_over 0}
+
 synthesize -effort medium
 
 puts "=== results ==="
