@@ -24,6 +24,13 @@ set_output_delay -min $output_delay_min -clock core_clock [all_outputs]
 set_driving_cell -lib_cell sg13g2_buf_2 -pin X $data_inputs
 set_load 0.01 [all_outputs]
 
+# Design rules
+# The SRAM macros take at most 0.5952 ns of input transition at the slow
+# corner. We ask for 0.4 ns on every net, which leaves room for the wire load
+# model that the timing before placement uses.
+set_max_transition 0.4 [current_design]
+set_max_fanout 16 [current_design]
+
 # Reset pins
 # The reset nets stay unbuffered until placement, so their recovery and removal
 # checks are left out before it. Set SLH_TIME_RESETS to 1 once the reset tree
