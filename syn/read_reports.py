@@ -43,6 +43,10 @@ LIBRARY_NOTE = re.compile(r"^Warning: .*\.lib line \d+, ")
 LEVEL_LINE = re.compile(r"^(\S+) (\d+) (\d+) (\d+) (\d+\.\d+)$")
 GROUP_LINE = re.compile(r"^(\S+) (\S+) (\d+)$")
 INDEX = re.compile(r"\[\d+\]")
+SLEW_LIMIT = re.compile(r"^limit (\d+\.\d+)$")
+SLEW_WORST = re.compile(r"^worst (\S+) (\d+\.\d+)$")
+SLEW_OVER = re.compile(r"^over (\d+)$")
+SLEW_PIN = re.compile(r"^pin (\S+) (\d+\.\d+)$")
 
 
 class ReportError(Exception):
@@ -126,6 +130,39 @@ def read_end_report(lines, path):
         name = f":{match.group(1)}" if match.group(2) in ("output", "input") else match.group(1)
         ends.append((name, float(match.group(5))))
     return ends
+
+
+def read_macro_slew(lines, path):
+    """Limit, worst pin and slew, and the count of macro inputs over the limit."""
+    found = {}
+    pins = []
+    for number, line in lines:
+        if not line:
+            continue
+        match = SLEW_PIN.match(line)
+        if match:
+            pins.append((match.group(1), float(match.group(2))))
+            continue
+        for key, pattern in (("limit", SLEW_LIMIT), ("worst", SLEW_WORST), ("over", SLEW_OVER)):
+            match = pattern.match(line)
+            if match:
+                found[key] = match.groups()
+                break
+        else:
+            raise ReportError(f"{path}:{number}: not understood: {line}")
+    if set(found) != {"limit", "worst", "over"}:
+        raise ReportError(f"{path}: the macro input slew section is incomplete")
+    if found["worst"][0] == "none":
+        raise ReportError(f"{path}: no macro input pin was timed")
+    if len(pins) != int(found["over"][0]):
+        raise ReportError(f"{path}: the macro input slew section lists {len(pins)} pins of {found['over'][0]}")
+    return {
+        "limit": float(found["limit"][0]),
+        "pin": found["worst"][0],
+        "slew": float(found["worst"][1]),
+        "over": len(pins),
+        "pins": pins,
+    }
 
 
 def point_name(text):
@@ -273,7 +310,7 @@ def read_sections(path, known):
 def read_build(folder):
     """Timing and totals of the flat netlist, and sizes by unit of the one with levels."""
     path = folder / "sta.log"
-    known = {"cells", "unclocked and unconstrained", "internal paths slow", "end"} | {
+    known = {"cells", "unclocked and unconstrained", "internal paths slow", "macro input slew", "end"} | {
         f"{kind} {corner}"
         for kind in ("setup slack", "hold slack", "setup paths", "hold endpoints", "setup ends", "hold ends")
         for corner in CORNERS
@@ -297,6 +334,7 @@ def read_build(folder):
             if not ends:
                 raise ReportError(f"{path}: no {check} endpoint at the {corner} corner")
             build[f"{check} ends by unit {corner}"] = ends
+    build["macro slew"] = read_macro_slew(need(sections, path, "macro input slew"), path)
     build["internal paths"] = read_full_paths(need(sections, path, "internal paths slow"), path)
     if not build["internal paths"]:
         raise ReportError(f"{path}: no register-to-register path")
@@ -403,6 +441,11 @@ def summary(name, build):
             f"  {corner:4s} corner        setup {build[f'setup {corner}']:+.3f} ns, "
             f"hold {build[f'hold {corner}']:+.3f} ns"
         )
+    slew = build["macro slew"]
+    lines.append(
+        f"  macro inputs       worst transition {slew['slew']:.3f} ns of {slew['limit']:.3f} ns "
+        f"({slew['pin']}), {slew['over']} over the limit"
+    )
     level_cells = build["unit cells"]
     lines.append(
         "  netlist with module levels: "
@@ -451,28 +494,39 @@ def main():
     args = parser.parse_args()
 
     failed = False
+    unread = False
     builds = {}
     for folder in args.folders:
         try:
             build = read_build(folder)
         except ReportError as error:
             print(f"ERROR: {error}")
-            failed = True
+            failed = unread = True
             continue
         builds[folder.name] = build
         print(summary(folder.name, build))
         # Hold before placement is only a guide, because the layout inserts the
-        # hold buffers. Setup has to be met here already.
+        # hold buffers. Setup and the macros' input transition have to be met
+        # here already.
         for corner in CORNERS:
             if build[f"setup {corner}"] < 0:
                 print(f"  FAIL: negative setup slack at the {corner} corner")
                 failed = True
+        if build["macro slew"]["over"]:
+            print(f"  FAIL: {build['macro slew']['over']} macro input pins over their transition limit:")
+            for pin, slew in build["macro slew"]["pins"][:WORST_PATHS]:
+                print(f"    {slew:.3f} ns  {pin}")
+            failed = True
         hold_ends = build["hold ends fast"]
         if build["hold fast"] < 0 and hold_ends:
             print(f"  worst hold endpoint at the fast corner: {hold_ends[0][0].lstrip(':')} ({hold_ends[0][1]:+.3f} ns)")
-    if args.tables and not failed:
+    # The tables are written whenever every log was read, also when a check
+    # fails, so that a failing run can still be compared by unit
+    if args.tables and not unread:
         write_tables(args.tables, builds)
         print(f"unit tables in {args.tables / 'units.rst'} and {args.tables / 'units.md'}")
+    if failed:
+        print("FAIL: see the lines above")
     return 1 if failed else 0
 
 

@@ -74,6 +74,36 @@ foreach corner {slow fast} {
   puts "=== hold ends $corner ==="
   report_checks -scenes $corner -path_delay min -group_path_count $unit_endpoints -endpoint_path_count 1 -format end -digits 3 -no_line_splits
 }
+# Macro input transition
+# The kit's SRAM macros take at most 0.5952 ns of transition on every input,
+# and their setup time grows with it, so a slow address or enable net is a
+# design rule fault even where setup is met. The slew is the worst of both
+# corners.
+set macro_max_transition 0.5952
+set macro_worst_slew 0.0
+set macro_worst_pin none
+set macro_pins_over {}
+foreach pin [get_pins -of_objects [get_cells -hierarchical * -filter "is_memory==1"] -filter "direction==input"] {
+  if {[get_property $pin is_clock]} {
+    continue
+  }
+  set slew [get_property $pin slew_max]
+  if {$slew > $macro_max_transition} {
+    lappend macro_pins_over [list [get_full_name $pin] $slew]
+  }
+  if {$slew > $macro_worst_slew} {
+    set macro_worst_slew $slew
+    set macro_worst_pin [get_full_name $pin]
+  }
+}
+puts "=== macro input slew ==="
+puts "limit $macro_max_transition"
+puts "worst $macro_worst_pin [format %.3f $macro_worst_slew]"
+puts "over [llength $macro_pins_over]"
+foreach entry [lsort -real -decreasing -index 1 $macro_pins_over] {
+  puts "pin [lindex $entry 0] [format %.3f [lindex $entry 1]]"
+}
+
 # Ports take 60% of the period by the SDC's budgets, so the paths inside are listed apart
 puts "=== internal paths slow ==="
 report_checks -scenes slow -path_delay max -from [all_registers -clock_pins] -group_path_count 10 -endpoint_path_count 1 -digits 3 -no_line_splits
