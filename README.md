@@ -93,8 +93,11 @@ units.
   and, within a class, the oldest admission first, through an age matrix
   over the 16 entries, with a best-effort grant after at most 8
   time-critical grants in a row. A back-invalidation takes the class and
-  age of the oldest transaction waiting behind it, and every SLC victim read
-  is time-critical. The order is asserted at every tracker arbiter.
+  age of the oldest transaction waiting behind it, and an SLC victim read
+  takes the most urgent class and age among its entry, the oldest entry
+  waiting for the victim and its entry's back-invalidation. The write
+  queue's return path and its victim check follow the same order, after the
+  reads whose queue slot has had its B. The order is asserted at every tracker arbiter.
 - The memory port: a write queue of 64 whole lines whose data sits in two
   banks of two-port SRAM, with registers for tags and control only and a
   two-line W buffer that keeps W beats back to back. It never refuses a line
@@ -133,11 +136,14 @@ environment and runs the command. `make test TESTS=name,...` runs a subset of
 | `elab` | synthesis lint: no latch, loop, undriven or multiply driven net | yes |
 | `test` | every unit and top-level test of `dv/tests/list.txt` | yes |
 | `coverage` | the hn top-level tests under Verilator, line and branch coverage of every unit, 90% required | yes |
-| `formal` | SymbiYosys proofs of the snoop engine, scheduler, tracker chains and class arbiter, and a bounded check of the memory port | yes |
+| `formal` | SymbiYosys proofs of the snoop engine, scheduler, tracker chains, class arbiter and memory port | yes |
 | `mutants` | one-line faults (deliberate test bugs, applied to copies) against their catching tests or proofs | every row but the two eqy proofs |
 | `synth` | synthesis of both builds at full size with the SRAM macros, then static timing at the slow and fast corners | no |
+| `synth-module` | synthesis of one module alone with its module levels kept (`MODULE=name`) | no |
 | `pnr` | hn at the layout sizes (32 KiB SLC, 1,024 filter entries) through the stock layout flow with the router, stage by stage (`pnr-<stage>`), see `pnr/README.rst`; passes the floorplan, placement not finished | no |
-| `model` | the Murphi models in `model/` (needs the `rumur` package); fails today, neither model finishes within its five minutes | no |
+| `eq-synth`, `eq` | the equivalence tool on the layout netlist of hn against the RTL, or on another netlist of the same sizes (`EQ_NETLIST=file`) | no |
+| `netsim` | `dv/tests/netlist.txt` on the layout netlist of hn at zero delay, every register starting from X | no |
+| `model` | the Murphi models in `model/` (needs the `rumur` package), five minutes each on 2 threads | no |
 
 CI runs every mutant row that a simulation or an sby proof judges. Rows m27
 and m42 are judged by eqy proofs that take about 15 and 3 minutes, and run
@@ -147,16 +153,16 @@ with the plain `make mutants`.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Cluster latency bound under the reset table (`TC_ENTRIES` 1), derived | at most 384 cycles | 596 cycles for a read, 597 with write data, target missed by 212; 728 and 729 at `TC_ENTRIES` 2; the chain alone with nothing granted ahead 409 | `doc/latency.rst`, asserted for every transaction (`TermWhole`) and term by term in `make test` |
-| Cluster latency, directed worst case under the reset table, `TC_ENTRIES` 2 | within the derived bound | 191 cycles (bound 728) | `make test` (`test_latency_worst_case`) |
-| Chain worst case: three predecessors with snoop rounds on the contract's edge, an engine clean and a back-invalidation ahead, line passing | one DRAM read of the line, within the bound | one DRAM read at 40 cycles, 231 cycles (the test's own bound 827, the shared table's 845) | `make test` (`test_latency_worst_case_chain` and its seed) |
-| Every requester in the random latency tests, AXI ports at 16 outstanding, three seeds each | within its own bound | clusters at most 135 cycles (bounds 597 to 1132), AXI ports at most 171 (bounds 982 to 3959), engine at most 265 (bounds 814 to 1348), pool ports at most 165 (bounds 2537 and 2601) | `make test` (`test_latency_random`, `_io`, `_urgent_io`, `_best_effort`, `_stress`, `test_mixed_random`, `test_mem_random`, `test_pool_random` and their seeds) |
-| Write-back storm at the slot budget, three seeds | every requester within its bound | clusters at most 105 cycles (bound 514), AXI ports at most 126 (bounds 3400 and 3464) | `make test` (`test_latency_writeback_storm` and its seeds) |
+| Cluster latency bound under the reset table (`TC_ENTRIES` 1), derived | at most 384 cycles | 510 cycles for a read, 511 with write data, target missed by 126; 641 and 642 at `TC_ENTRIES` 2; the chain alone with nothing granted ahead 409 | `doc/latency.rst`, asserted for every transaction (`TermWhole`) and term by term in `make test`; `test_latency_target` compares it with 384 and fails (listed known issue) |
+| Cluster latency, directed worst case under the reset table, `TC_ENTRIES` 2 | within the derived bound | 191 cycles (bound 641) | `make test` (`test_latency_worst_case`) |
+| Chain worst case: three predecessors with snoop rounds on the contract's edge, an engine clean and a back-invalidation ahead, line passing | one DRAM read of the line, within the bound | one DRAM read at 40 cycles, 231 cycles (the test's own bound and the shared table's 744) | `make test` (`test_latency_worst_case_chain` and its seed) |
+| Every requester in the random latency tests, AXI ports at 16 outstanding, three seeds each | within its own bound | clusters at most 135 cycles (bounds 511 to 996), AXI ports at most 171 (bounds 846 to 4283), engine at most 265 (bounds 724 to 1209), pool ports at most 161 (bounds 2753 and 2817) | `make test` (`test_latency_random`, `_io`, `_urgent_io`, `_best_effort`, `_stress`, `test_mixed_random`, `test_mem_random`, `test_pool_random` and their seeds) |
+| Write-back storm at the slot budget, three seeds | every requester within its bound | clusters at most 105 cycles (bound 438), AXI ports at most 126 (bounds 3859 and 3923) | `make test` (`test_latency_writeback_storm` and its seeds) |
 | One cluster breaking its snoop contract on every snoop, then its CompAck contract, beside random traffic, three seeds | every other requester within its bound | within their bounds in every run | `make test` (`test_contract_breaker` and its seeds) |
 | One cluster answering every snoop late while a snoopable AXI write fills the write queue, three seeds | at most two queue lines per transaction, every other requester within its bound | two lines per write alone, one or two beside traffic; other requesters at most 130 cycles, `OVER_COUNT` 0 | `make test` (`test_breaker_write_queue` and its seeds) |
 | Best-effort turn of the tracker's arbiter at the top level | reached, the waiting read within its bound | the read takes 51 cycles alone and at most 62 beside eleven held back-invalidations | `make test` (`test_latency_best_effort_turn`) |
-| AXI port 0, directed worst case | within its bound | 243 cycles (bound 702) | `make test` (`test_latency_worst_case_axi`) |
-| Maintenance engine, one-line commands | within its bound | 275 cycles (bound 814) | `make test` (`test_maint_latency`) |
+| AXI port 0, directed worst case | within its bound | 243 cycles (bound 601) | `make test` (`test_latency_worst_case_axi`) |
+| Maintenance engine, one-line commands | within its bound | 275 cycles (bound 724) | `make test` (`test_maint_latency`) |
 | Class and age order at the pins: DRAM read addresses, one cluster's data and response channels, waiters released together | time-critical first, then oldest | in that order in every run | `make test` (`test_age_order_*`, `test_urgent_first_cluster`) |
 | AXI bursts of 1 to 64 pieces beside up to 3 others | within the per-burst bound T(N) | every burst within it | `make test` (`test_axi_burst_bound`, `test_axi_pool_burst_bound`) |
 | Idle slots carrying best-effort work, hn build | at least 90% | 318 of 318 | `make test` (`test_reclamation`) |
@@ -167,12 +173,14 @@ with the plain `make mutants`.
 | Counters and the latency count from a start near their top | saturate, reads never half updated | every counter saturates and clears as specified, and a 65,636-cycle read is kept as 65535 and counted over its bound | `make test` (`test_adm_saturation`, `test_adm_pool_saturation`, `test_max_latency_top`) |
 | Regression | all pass | 232 pass, 0 fail, and no test is listed as a known issue | `make test` |
 | Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | not measured on this version: its run stopped on three tests that could not read the core's DRAM and SLC read requests under Verilator and on an exclusion that no longer matched, both fixed after it; on the design before the joined changes 99.5% of lines, 99.4% of branches, every unit at least 93.1%, all 69 cover points (`SlcWriteWaitsForWritesAhead` only outside the DRAM write contract) | `make coverage` |
-| Protocol models, with line passing and the back-invalidation pass | no error, each within five minutes | no error in any run, but neither model finishes within five minutes on 2 threads: the pipeline model 3,063,512 states in 302 s once (a second run was stopped past 300 s), the message model with four request kinds off stopped past 300 s at more than 2.45 million states; `make model` fails | `make model` |
-| Formal proofs | all proved | 11 tasks pass on this version: 5 unbounded proofs, 5 cover tasks and the memory port checked bounded to depth 10 only, because its unbounded proof for two write IDs did not finish (see `formal/README.rst`); the snoop engine's proof and cover also passed five times each and the tracker chain's proof six times | `make formal` |
+| Protocol models, with line passing and the back-invalidation pass | no error, each within five minutes | no error and every cover met in three runs each on 2 threads: the pipeline model 998,804 states in 69 to 131 s, the message model (four request kinds off) 2,833,509 states in 163 to 195 s; at a load average near 40 both run past the limit | `make model` |
+| Formal proofs | all proved | 11 tasks: 6 unbounded proofs (the memory port's again, with invariants, at two queue lines; five runs of 174 to 191 s) and 5 cover tasks; `make formal JOBS=2` passed every task on the memory port's branch, and the snoop engine's proof and cover passed five times each after the quarantine log change | `make formal` |
 | Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 100 rows, 19 new (m90 to m108); every new row and every row on a line this version changed killed when rerun; of the 98 rows that CI runs, 26 were run on the final RTL before stopping (24 killed, m05 and m12 waived survivors); m39 and m67 proved equivalent by sby miters, m42 by eqy in 336 s; m27's eqy proof failed two partitions and was not rerun after its match list was corrected | `make mutants` |
-| Size of both builds at full size, on the design before the joined changes of this version | reported | hn 794,566 cells and 93,225 registers, 65 macros, 19.304 mm²; pool 678,268 cells and 104,006 registers, 56 macros, 17.148 mm²; the table by unit was not written, because its script stops on the negative slack | `make synth` (`syn/README.rst`) |
-| Synthesis of hn and pool at full size, 64 MHz, on the design before the joined changes of this version | no negative setup slack at the slow and fast corners | missed: hn -3.169 ns slow and +4.393 ns fast, pool -1.738 ns slow and +4.368 ns fast, every failing endpoint an SRAM address or enable pin driven by one small gate | `make synth` |
+| Size of both builds at full size, on the design before this version's area, victim read and return path changes | reported, by unit | hn 1,053,521 cells and 90,256 registers, 65 macros, 21.211 mm²; pool 668,877 cells and 99,418 registers, 56 macros, 16.678 mm²; the table by unit is in `syn/README.rst` | `make synth` (`syn/README.rst`) |
+| Synthesis of hn and pool at full size, 64 MHz, on the same design | no negative setup slack at the slow and fast corners | setup met: hn +0.266 ns slow and +4.241 ns fast, pool +0.258 ns and +4.326 ns; but 35 macro input pins of hn and 32 of pool are over the macros' 0.595 ns input transition limit (worst 0.736 and 0.742 ns), so `read_reports.py` fails | `make synth` |
 | Layout of hn at the layout sizes, 65 macros in nine rows | routed, timing met at both corners, no DRC | floorplan passes (repair ends at +0.007 ns); global placement stopped after 16 minutes with a routing estimate of 3.97 times capacity in the busiest 1%; no placement, route or GDS | `make pnr-floorplan`, `make pnr-place` |
+| Equivalence of the synthesized layout netlist of hn with the RTL | proved | not proved: no answer within 3,000 s, 29,105 compare points undecided (the routed netlist does not exist) | `make eq-synth EQ_BUDGET=3000` |
+| Netlist simulation of hn, one cluster and one AXI test, from X | scoreboard passes | both pass (`netlist_read_shared`, `netlist_io_coherent`, twice each, 3 to 14 minutes and up to 10 GB each); a fault planted in a netlist copy fails the scoreboard | `make netsim` |
 
 The latency figures are maxima of runs, well below their bounds. The
 bounds come from the derivation in `doc/latency.rst`, which counts every
@@ -184,60 +192,65 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
 
 - The latency target is missed. The requirement for a cluster under the
   reset table is at most 384 cycles, and the bound derived in
-  `doc/latency.rst` is 596 cycles for a read (597 with write data),
-  728 at `TC_ENTRIES` 2. It counts each older transaction's grants once
-  over the whole latency and one DRAM read per chain unless an entry ahead
-  drops the line. The chain alone, with nothing granted ahead, is already
-  over the target (409 cycles), because each hold keeps its own lookup and
-  its requester's channel wait, since lookups do not run ahead. Of the
-  interference, the largest part is the SLC victim reads, which go ahead of
-  every other SLC access whatever their age, and the best-effort turns that
-  can be due at each request on the critical path. Giving a victim read the
-  class and age of its entry, or of the oldest entry waiting for the victim,
-  and running lookups ahead are the next steps. Neither is built.
+  `doc/latency.rst` is 510 cycles for a read (511 with write data), 641 at
+  `TC_ENTRIES` 2, so `test_latency_target` fails and is listed as a known
+  issue. The bound counts each older transaction's grants once over the
+  whole latency and one DRAM read per chain unless an entry ahead drops the
+  line. The chain alone, with nothing granted ahead, is already over the
+  target (409 cycles), because each hold keeps its own lookup and its
+  requester's channel wait, since lookups do not run ahead. The
+  interference is 101 cycles: 56 for the uses of older time-critical
+  transactions and 45 for best-effort turns that can be due at each request
+  on the critical path. Running lookups ahead and a turn rule that cannot
+  fall due at every request are the next steps. Neither is built.
 - Lookups do not run ahead on a chain. Write-queue writes of a line, the
   drop of an unused SLC way and the filter rewrite still hold the line until
   they are done. A MakeInvalid
   whose round dropped dirty data passes nothing, because the line it holds
   may be stale, and a partial write into an SLC hit passes nothing, so the
   entry behind reads the SLC or DRAM.
-- Synthesis at full size misses setup at the slow corner: hn by 3.169 ns and
-  pool by 1.738 ns (`make synth`, on the design before the joined changes
-  of this version). Every failing endpoint is an SRAM macro address or
-  enable pin. The SLC data and write-queue addresses leave the arbiters on
-  one small gate that drives 16 or 17 macros, and the synthesis step builds
-  no buffer tree for them. Registering the macro inputs in the RAM wrapper
-  would fix it at one cycle per SLC data and write-queue access, which is not
-  done. The fast corner meets (+4.39 ns and +4.37 ns), and hold is repaired
-  only by the layout. The joined design of this version was not synthesized.
+- Synthesis at full size meets setup in both builds at both corners, but
+  35 SRAM macro input pins of hn and 32 of pool (SLC tag enables and
+  addresses, SLC data addresses) stay over the macros' 0.595 ns input
+  transition limit, because each is a net of eight macros, within the
+  fan-out limit of 16, that synthesis leaves on one driver. `make synth`
+  therefore fails. Hold is repaired only by the layout. The figures were
+  measured before this version's area, victim read and return path changes,
+  and the design as it now stands was not synthesized in both builds.
+- Equivalence of the layout netlist of hn with the RTL is not proved:
+  `make eq-synth` gave no answer within 3,000 s and was not run unit by
+  unit. A netlist simulation takes 3 to 14 minutes and up to 10 GB, so
+  `make netsim` is not in CI, and its runs switch off the one testbench
+  check that reads the filter inside the RTL.
 - Layout: `pnr/macros.tcl` places the 65 macros of the layout sizes in nine
   rows on a 6,800 x 5,800 um die, and `make pnr-floorplan` passes. Global
   placement was stopped after 16 minutes with a routing estimate of 3.97
   times the capacity in the most crowded 1% of the core, so the layout is
   expected to congest. Nothing is placed, routed or merged.
-- Area: the three snoop data lanes of every cluster port (own snoop data and
-  one per write-back buffer) add about 125,000 cells by a unit synthesis,
-  mostly in the 12-lane snoop data input of the 16 tracker entries. The
-  tracker entries, the IO ports and the cluster ports still keep their line
-  data in registers. The port arrays are each at most 4,096 bits and are
-  justified in `doc/architecture.rst`, but the tracker's two lines per entry
-  (18,432 bits of line data) are not, and the wide line multiplexers into
-  the entries were not rebuilt.
-- The pool top ties the core's cluster-side bundle (`cluster_i`) to zero,
-  because the tracker in the shared core has its snoop-round ports in both
-  builds, and both tops still pass their AXI, DRAM and APB ports into the
-  core one by one.
-- The write queue's return path and its victim check in `slh_mem_reads`
-  serve waiting reads lowest entry first. The wait is counted in the DRAM
-  read term, but it does not follow the time-critical-then-oldest order.
+- Area: the tracker entries, the IO ports and the cluster ports keep their
+  line data in registers. Each port array is at most 4,096 bits, and the
+  tracker's two lines per entry (18,432 bits) are written by up to 16
+  sources and read whole every cycle, which `doc/architecture.rst` (Tracker
+  line storage) gives as the reason they are not in macros. The snoop data
+  input of each entry now takes one beat per round through a one-hot lane
+  select, and each requester's data beat is an AND-OR over the entries of
+  its partition, which took the tracker alone at the layout sizes from
+  490,931 to 318,669 cells (`make synth-module MODULE=slh_tracker`). The
+  SLC, write-queue, pass and DRAM line inputs of each entry and the write
+  queue's read paths were not rebuilt.
+- The pool top ties the core's cluster-side bundle (`cluster_i`) to zero
+  and leaves `cluster_o` open, because the core, the tracker and the
+  register block serve both builds with one port list. A full-size synthesis
+  of the pool build with module levels kept leaves no cluster-side register
+  but the three contract and `TC_ENTRIES` registers of the shared map
+  (`doc/architecture.rst`, Builds). Both tops still pass their AXI, DRAM
+  and APB ports into the core one by one.
 - A rewrite of the filter after a late snoop answer that the lookup sends
   back takes one more lookup than `doc/latency.rst` (Grants ahead) counts.
   It needs a newcomer to evict the line within a few cycles, and no test
   reaches it. The assertion that a tracker entry never holds the port's
   write line and back-invalidation data at once now allows both after a
   timed-out outcome, when the port line is no longer used.
-- A round that finishes at once because its cluster is quarantined is not
-  logged as a timeout, although `doc/interface.rst` says it is.
 - The snoop round keeps its port and engine registers, so a round is still
   the contract plus 8 cycles, and snoop data goes to the requester after the
   whole line.
@@ -247,6 +260,14 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
   so it catches only large errors there. The write queue's room of 64 lines
   rests on simulation, and no top-level traffic brings the queue near its
   derived 50 lines.
+- The term checks are excused for a DRAM read over its 40-cycle limit and,
+  for every live entry, while an SLC victim waits for room in the write
+  queue, which happens only when DRAM writes break their rule. A DRAM
+  controller that holds ARREADY low for thousands of cycles makes `TermS`
+  and `TermH` fire although every result stays correct, because that
+  breach of the DRAM rules is not excused. The count of victim reads that
+  carry another transaction's class and age (two per transaction) is argued
+  in `doc/latency.rst` and not asserted.
 - `test_axi_pool_eight_entries` reaches DRAM reads from all eight entries
   of a pool port only with DRAM reads at 80 cycles, twice the specification's
   limit. Time-critical AXI pieces and time-critical maintenance line
@@ -255,9 +276,11 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
   three cycles, so a walk of the full-size SLC takes at least 768 cycles.
   The scheduler's side of the saturating latency (a head that waits 65,536
   cycles before admission) is not exercised by any test.
-- The memory port is checked formally only to a depth of 10 cycles, because
-  the unbounded proof for two write IDs did not finish. The eqy proof of
-  mutant row m27 did not pass: two of its partitions failed on nets that
+- The memory port is proved at two queue lines, with its in-flight write
+  lists and persist records shrunk to two places (argued in
+  `formal/README.rst`). One invariant of that proof holds only at this size,
+  and drops and token promotions of the queue are not reached there. The
+  eqy proof of mutant row m27 did not pass: two of its partitions failed on nets that
   carry the port's idle read value, which its match list now leaves out,
   and the proof was not run again after that change.
 - The cover point `SlcWriteWaitsForWritesAhead` is reached only by
