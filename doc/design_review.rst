@@ -703,7 +703,7 @@ order.
        waiting for the victim line when that is ahead of its own entry's, and
        the interference term counts one back-invalidation per older
        transaction and the victim reads that carry an older key.
-     - ``test_dr20_victim_read_urgent``
+     - ``test_dr20_victim_read_urgent``, ``test_victim_read_raised``
    * - DR-21
      - The zero-wait sum missed the SLC write and response of a cluster
        CMO and the second lookup of DR-19. A DRAM read error made every
