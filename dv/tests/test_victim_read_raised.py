@@ -122,7 +122,10 @@ async def test_victim_read_raised(dut):
             await env.quiesce()
             clusters[HOLDER].snoop_hooks = []
 
-            expect_equal(env, f"trial {number}: upgrade", upgrade.err, Err.OKAY)
+            # The filter still records cluster 1 as owner after it answered
+            # cluster 2's SnpShared, so its CleanUnique is granted UD
+            expect_equal(env, f"trial {number}: upgrade", (upgrade.err, upgrade.state, upgrade.with_data),
+                         (Err.OKAY, State.UD, False))
             expect_equal(env, f"trial {number}: reader response", int(result.resp), 0)
             expect_equal(env, f"trial {number}: reader gets L's value", bytes(result.data) == value, True)
             expect_equal(env, f"trial {number}: fill response", int(filled.resp), 0)
