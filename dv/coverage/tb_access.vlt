@@ -33,3 +33,14 @@ public_flat_rw -module "slh_home_core" -var "mem_rd"
 public_flat_rw -module "slh_home_core" -var "slc_req_valid"
 public_flat_rw -module "slh_home_core" -var "slc_req_ready"
 public_flat_rw -module "slh_home_core" -var "slc_req"
+
+// Return path of the write queue that test_queue_return_order samples
+public_flat_rw -module "slh_mem_reads" -var "state_q"
+public_flat_rw -module "slh_mem_reads" -var "serve_valid_o"
+public_flat_rw -module "slh_mem_reads" -var "serve_ready_i"
+public_flat_rw -module "slh_mem_reads" -var "serve_entry_o"
+
+// SLC requests that test_victim_read_raised samples to see its case reached
+public_flat_rw -module "slh_tracker" -var "slc_req"
+public_flat_rw -module "slh_tracker" -var "slc_victim"
+public_flat_rw -module "slh_tracker" -var "sv_heir_ahead"
