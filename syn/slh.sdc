@@ -26,10 +26,12 @@ set_load 0.01 [all_outputs]
 
 # Design rules
 # The SRAM macros take at most 0.5952 ns of input transition at the slow
-# corner. We ask for 0.4 ns on every net, which leaves room for the wire load
-# model that the timing before placement uses.
-set_max_transition 0.4 [current_design]
-set_max_fanout 16 [current_design]
+# corner. We ask for 0.3 ns on every net and at most 6 loads, because
+# synthesis splits a net only by fan-out, and an eight-macro bank net at 0.4 ns
+# and 16 loads still reached 0.74 ns with the wire load model of the timing
+# before placement.
+set_max_transition 0.3 [current_design]
+set_max_fanout 6 [current_design]
 
 # Reset pins
 # The reset nets stay unbuffered until placement, so their recovery and removal
