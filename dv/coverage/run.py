@@ -42,6 +42,13 @@ BENCHES = [
 EXCLUSIONS = HERE / "exclusions"
 RTL_PREFIX = "rtl/"
 TARGET = 90.0
+# Cover points that no test reaches yet, each with its reason. Any other
+# cover point that is not hit fails the run.
+UNHIT_COVERS = {
+    "ReturnsOfBothClassesWait": "no test has a time-critical and a best-effort read waiting for the write "
+                                "queue's return path at once",
+    "LogBeforeReuse": "no test opens a snoop round on an identifier whose timeout still waits for the log",
+}
 AREAS = 20
 
 VERILATOR_FLAGS = [
@@ -515,11 +522,18 @@ def write_summary(path, units, covers, outcomes, exclusions, excluded, timing):
     hit_covers = sorted({(p.file, p.line, p.comment) for p in covers if p.count})
     all_covers = sorted({(p.file, p.line, p.comment) for p in covers})
     add(f"Cover points: {len(hit_covers)} of {len(all_covers)} hit")
+    missed = []
     for cover in all_covers:
-        if cover not in hit_covers:
+        if cover in hit_covers:
+            if cover[2] in UNHIT_COVERS:
+                add(f"  listed as not hit but hit now, take it off the list: {cover[2]}")
+        elif cover[2] in UNHIT_COVERS:
+            add(f"  not hit, listed: {cover[2]} ({cover[0]}:{cover[1]}): {UNHIT_COVERS[cover[2]]}")
+        else:
             add(f"  not hit: {cover[2]} ({cover[0]}:{cover[1]})")
+            missed.append(cover[2])
     path.write_text("\n".join(lines) + "\n")
-    return under
+    return under + missed
 
 
 def shown(path):
@@ -568,7 +582,8 @@ def report(root, data_files, outcomes, timing):
     print(summary.read_text(), end="")
     print(f"coverage: summary in {shown(summary)}, annotated sources in {shown(annotated)}")
     if under:
-        print(f"coverage: {len(under)} units under {TARGET:.0f}% of lines or branches")
+        print(f"coverage: {len(under)} units under {TARGET:.0f}% of lines or branches or unlisted cover "
+              f"points not hit: {', '.join(under)}")
     return under
 
 
@@ -607,11 +622,11 @@ def main():
             print("coverage: no data of an earlier run", file=sys.stderr)
             return 1
         try:
-            report(root, data_files, [], "not measured (report only)")
+            failed = report(root, data_files, [], "not measured (report only)")
         except (ReportError, subprocess.CalledProcessError) as error:
             print(f"coverage: {error}", file=sys.stderr)
             return 1
-        return 0
+        return 1 if failed else 0
 
     try:
         gpi_environment = run_test.cocotb_environment()
