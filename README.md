@@ -171,13 +171,13 @@ with the plain `make mutants`.
 | Pool port holding its own and all seven pool tracker entries | reached | DRAM reads of all eight entries outstanding in one cycle, with the DRAM model at 80-cycle reads (at 40 cycles six, because one piece is admitted per slot and chained pieces now take their line from the entry ahead) | `make test` (`test_axi_pool_eight_entries`) |
 | Admission against an independent model of the schedule, both builds | no difference | none, three seeds each | `make test` (`test_adm_slots*`, `test_adm_round_robin*`, `test_adm_pool_slots*`, `test_adm_edges`, `test_adm_busy_errors`) |
 | Counters and the latency count from a start near their top | saturate, reads never half updated | every counter saturates and clears as specified, and a 65,636-cycle read is kept as 65535 and counted over its bound | `make test` (`test_adm_saturation`, `test_adm_pool_saturation`, `test_max_latency_top`) |
-| Regression | all pass | 232 pass, 0 fail, and no test is listed as a known issue | `make test` |
-| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | not measured on this version: its run stopped on three tests that could not read the core's DRAM and SLC read requests under Verilator and on an exclusion that no longer matched, both fixed after it; on the design before the joined changes 99.5% of lines, 99.4% of branches, every unit at least 93.1%, all 69 cover points (`SlcWriteWaitsForWritesAhead` only outside the DRAM write contract) | `make coverage` |
+| Regression | all pass | 260 pass, 0 fail, and one listed known issue fails (`test_latency_target`, the missed latency target) | `make test` |
+| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | 99.4% of lines and 99.2% of branches, every unit at least 90.0% (`slh_tracker_entry_outcome` branches at 90.0%, `slh_tracker_entry_back_inval` at 90.9%); 73 of 75 cover points, the two not hit listed with their reasons in `dv/coverage/run.py` (`ReturnsOfBothClassesWait`, `LogBeforeReuse`), and `SlcWriteWaitsForWritesAhead` reached only outside the DRAM write contract | `make coverage` |
 | Protocol models, with line passing and the back-invalidation pass | no error, each within five minutes | no error and every cover met in three runs each on 2 threads: the pipeline model 998,804 states in 69 to 131 s, the message model (four request kinds off) 2,833,509 states in 163 to 195 s; at a load average near 40 both run past the limit | `make model` |
-| Formal proofs | all proved | 11 tasks: 6 unbounded proofs (the memory port's again, with invariants, at two queue lines; five runs of 174 to 191 s) and 5 cover tasks; `make formal JOBS=2` passed every task on the memory port's branch, and the snoop engine's proof and cover passed five times each after the quarantine log change | `make formal` |
-| Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 100 rows, 19 new (m90 to m108); every new row and every row on a line this version changed killed when rerun; of the 98 rows that CI runs, 26 were run on the final RTL before stopping (24 killed, m05 and m12 waived survivors); m39 and m67 proved equivalent by sby miters, m42 by eqy in 336 s; m27's eqy proof failed two partitions and was not rerun after its match list was corrected | `make mutants` |
-| Size of both builds at full size, on the design before this version's area, victim read and return path changes | reported, by unit | hn 1,053,521 cells and 90,256 registers, 65 macros, 21.211 mm²; pool 668,877 cells and 99,418 registers, 56 macros, 16.678 mm²; the table by unit is in `syn/README.rst` | `make synth` (`syn/README.rst`) |
-| Synthesis of hn and pool at full size, 64 MHz, on the same design | no negative setup slack at the slow and fast corners | setup met: hn +0.266 ns slow and +4.241 ns fast, pool +0.258 ns and +4.326 ns; but 35 macro input pins of hn and 32 of pool are over the macros' 0.595 ns input transition limit (worst 0.736 and 0.742 ns), so `read_reports.py` fails | `make synth` |
+| Formal proofs | all proved | 11 tasks pass: 6 unbounded proofs (the memory port's again, with invariants, at two queue lines; five runs of 174 to 191 s) and 5 cover tasks; the snoop engine's proof and cover also passed five times each after the quarantine log change | `make formal` |
+| Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 103 rows; of the 101 that CI runs, 97 killed, m39 and m67 proved equivalent by sby miters, m05 and m12 waived survivors; m109 to m114 new this version; m72, m73 and m95 left with their lines; m42 was last proved by eqy, and m27's eqy proof has not passed since its match list was corrected | `make mutants` |
+| Size of both builds at full size | reported, by unit | hn 839,559 cells and 88,246 registers, 65 macros, 19.088 mm²; pool 711,506 cells and 99,430 registers, 56 macros, 16.972 mm²; the table by unit in `syn/README.rst` is from the run before this version's area, victim read and return path changes (hn then 1,053,521 cells) | `make synth-flat-hn`, `make synth-flat-pool`, `make synth` (`syn/README.rst`) |
+| Synthesis of hn and pool at full size, 64 MHz | no negative setup slack at the slow and fast corners | met: hn +0.614 ns slow and +4.221 ns fast, pool +0.381 ns and +4.437 ns, every SRAM macro input within its 0.595 ns transition limit (worst 0.452 and 0.478 ns); hold is left to the layout (-0.61 ns) | `make synth-flat-hn`, `make synth-flat-pool` |
 | Layout of hn at the layout sizes, 65 macros in nine rows | routed, timing met at both corners, no DRC | floorplan passes (repair ends at +0.007 ns); global placement stopped after 16 minutes with a routing estimate of 3.97 times capacity in the busiest 1%; no placement, route or GDS | `make pnr-floorplan`, `make pnr-place` |
 | Equivalence of the synthesized layout netlist of hn with the RTL | proved | not proved: no answer within 3,000 s, 29,105 compare points undecided (the routed netlist does not exist) | `make eq-synth EQ_BUDGET=3000` |
 | Netlist simulation of hn, one cluster and one AXI test, from X | scoreboard passes | both pass (`netlist_read_shared`, `netlist_io_coherent`, twice each, 3 to 14 minutes and up to 10 GB each); a fault planted in a netlist copy fails the scoreboard | `make netsim` |
@@ -209,14 +209,13 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
   whose round dropped dirty data passes nothing, because the line it holds
   may be stale, and a partial write into an SLC hit passes nothing, so the
   entry behind reads the SLC or DRAM.
-- Synthesis at full size meets setup in both builds at both corners, but
-  35 SRAM macro input pins of hn and 32 of pool (SLC tag enables and
-  addresses, SLC data addresses) stay over the macros' 0.595 ns input
-  transition limit, because each is a net of eight macros, within the
-  fan-out limit of 16, that synthesis leaves on one driver. `make synth`
-  therefore fails. Hold is repaired only by the layout. The figures were
-  measured before this version's area, victim read and return path changes,
-  and the design as it now stands was not synthesized in both builds.
+- Synthesis at full size meets setup in both builds at both corners with
+  every macro input within its transition limit, but only the flat runs
+  were made on the design as it now stands. The runs with module levels,
+  and so the table by unit and the whole of `make synth`, are from the
+  design before this version's area, victim read and return path changes,
+  with the earlier transition and fan-out limits. Hold is repaired only by
+  the layout.
 - Equivalence of the layout netlist of hn with the RTL is not proved:
   `make eq-synth` gave no answer within 3,000 s and was not run unit by
   unit. A netlist simulation takes 3 to 14 minutes and up to 10 GB, so
