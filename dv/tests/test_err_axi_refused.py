@@ -6,7 +6,7 @@ import cocotb
 
 from lib.axi_bursts import BurstPort
 from lib.env import Env
-from lib.registers import RegionSetting
+from lib.registers import MAX_LATENCY, MONITOR_STRIDE, RegionSetting
 from model.axi_burst import FIXED, INCR, WRAP, Burst
 from model.encodings import LINE_BYTES, AxiResp, initial_line, line_of
 
@@ -15,8 +15,6 @@ OPEN_LIMIT = 0x0010_FFFF
 PAGE = 4096
 BUS_BYTES = 16
 BURSTS_PER_PORT = 24
-MAX_LATENCY = 0x800
-MONITOR_STRIDE = 0x10
 FIRST_IO_REQUESTER = 4
 
 

@@ -6,7 +6,9 @@ from cocotb.triggers import Combine
 from lib.apb_access import ApbPins
 from lib.axi_bursts import BurstPort
 from lib.env import Env
-from lib.registers import RegionSetting
+from lib.maint import MAINT_CMD, MAINT_END_HI, MAINT_END_LO, MAINT_ERRORS, MAINT_ERROR_LO, MAINT_OP, MAINT_START_HI, \
+    MAINT_START_LO, MAINT_STATUS
+from lib.registers import DRAM_READ_LOG, DRAM_WRITE_LOG, IRQ_ENABLE, IRQ_STATUS, RegionSetting
 from model.axi_burst import INCR, Burst
 from model.encodings import LINE_BYTES, AxiResp, Err, Req, State, address_of, initial_line, line_of, tagged_line
 
@@ -16,21 +18,8 @@ NO_SLC_LIMIT = 0x0010_FFFF
 CACHED_BASE = 0x0020_0000
 CACHED_LIMIT = 0x0020_FFFF
 
-IRQ_STATUS = 0x01C
-IRQ_ENABLE = 0x020
 IRQ_WRITE_ERROR = 1 << 2
 IRQ_READ_ERROR = 1 << 3
-DRAM_READ_LOG = 0xA20
-DRAM_WRITE_LOG = 0xA30
-MAINT_OP = 0xC00
-MAINT_START_LO = 0xC04
-MAINT_START_HI = 0xC08
-MAINT_END_LO = 0xC0C
-MAINT_END_HI = 0xC10
-MAINT_CMD = 0xC14
-MAINT_STATUS = 0xC18
-MAINT_ERRORS = 0xC20
-MAINT_ERROR_LO = 0xC24
 VALID = 1
 OVERFLOW = 2
 

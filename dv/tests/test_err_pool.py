@@ -7,7 +7,7 @@ import cocotb
 from lib.apb_access import ApbPins
 from lib.axi_bursts import BurstPort
 from lib.pool_env import PoolEnv
-from lib.registers import RegionSetting
+from lib.registers import DRAM_READ_LOG, DRAM_WRITE_LOG, IRQ_STATUS, RegionSetting, SNOOP_LOG
 from model.axi_burst import FIXED, INCR, WRAP, Burst
 from model.encodings import AxiResp, address_of, initial_line, line_of, tagged_line
 
@@ -18,12 +18,8 @@ ONE_PORT_LIMIT = 0x0020_0FFF
 ONE_PORT = 5
 NOWHERE_BASE = 0x0090_0000
 PORTS = 8
-IRQ_STATUS = 0x01C
 IRQ_WRITE_ERROR = 1 << 2
 IRQ_READ_ERROR = 1 << 3
-DRAM_READ_LOG = 0xA20
-DRAM_WRITE_LOG = 0xA30
-SNOOP_LOG = 0xA00
 ZERO_IN_POOL = (0x8A0, 0x8A4, 0x8A8, SNOOP_LOG)
 
 

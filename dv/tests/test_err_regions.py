@@ -5,7 +5,9 @@ import cocotb
 from lib.apb_access import ApbPins
 from lib.axi_bursts import BurstPort
 from lib.env import Env
-from lib.registers import RegionSetting
+from lib.maint import MAINT_CMD, MAINT_END_HI, MAINT_END_LO, MAINT_ERRORS, MAINT_ERROR_HI, MAINT_ERROR_LO, \
+    MAINT_LINES, MAINT_OP, MAINT_START_HI, MAINT_START_LO, MAINT_STATUS
+from lib.registers import IRQ_STATUS, RegionSetting
 from lib.steps import cluster_step, expect_equal
 from model.axi_burst import INCR, Burst
 from model.encodings import AxiResp, Err, Req, State, address_of, line_of, tagged_line
@@ -25,18 +27,6 @@ FROM_INVALID = (Req.READ_SHARED, Req.READ_UNIQUE, Req.MAKE_UNIQUE, Req.CLEAN_SHA
                 Req.MAKE_INVALID, Req.CLEAN_OUTER, Req.CLEAN_PHYSICAL, Req.EVICT)
 ILLEGAL_OPCODES = (12, 13, 14, 15)
 
-MAINT_OP = 0xC00
-MAINT_START_LO = 0xC04
-MAINT_START_HI = 0xC08
-MAINT_END_LO = 0xC0C
-MAINT_END_HI = 0xC10
-MAINT_CMD = 0xC14
-MAINT_STATUS = 0xC18
-MAINT_LINES = 0xC1C
-MAINT_ERRORS = 0xC20
-MAINT_ERROR_LO = 0xC24
-MAINT_ERROR_HI = 0xC28
-IRQ_STATUS = 0x01C
 STATUS_DONE = 1 << 1
 STATUS_ERROR = 1 << 4
 IRQ_MAINT = (1 << 5) | (1 << 6)

@@ -2,9 +2,10 @@
 
 import cocotb
 
+from lib.admission import TC_ENTRIES
 from lib.apb_access import ApbPins
 from lib.env import Env
-from lib.registers import RegionSetting
+from lib.registers import ACTIVE_SLOT, RECLAIMED_SLOTS, RegionSetting, SHADOW_SLOT, SWAP
 from lib.steps import cluster_step
 from model.encodings import NUM_SLOTS, Err, Req, line_of
 
@@ -12,11 +13,6 @@ TC_BASE = 0x0010_0000
 TC_LIMIT = 0x0010_FFFF
 BE_BASE = 0x0020_0000
 BE_LIMIT = 0x0020_FFFF
-TC_ENTRIES = 0x030
-SWAP = 0x00C
-SHADOW_SLOT = 0x100
-ACTIVE_SLOT = 0x200
-RECLAIMED_SLOTS = 0x8AC
 TRANSACTIONS = 3
 
 

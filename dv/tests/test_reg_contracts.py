@@ -5,17 +5,12 @@ import cocotb
 from lib.apb_access import ApbPins
 from lib.cluster_agent import SnoopPlan
 from lib.env import Env
-from lib.registers import RegionSetting
+from lib.registers import COMPACK_LOG, COMPACK_TIMEOUT, IRQ_STATUS, RegionSetting, SNOOP_LOG, SNOOP_TIMEOUT
 from lib.steps import cluster_step
 from model.encodings import Err, Req, State, line_of, tagged_line
 
 BASE = 0x0010_0000
 LIMIT = 0x0010_FFFF
-SNOOP_TIMEOUT = 0x014
-COMPACK_TIMEOUT = 0x018
-IRQ_STATUS = 0x01C
-SNOOP_LOG = 0xA00
-COMPACK_LOG = 0xA10
 IRQ_SNOOP = 1 << 0
 IRQ_COMPACK = 1 << 1
 # The port's input register and the three replay cycles, past the contract

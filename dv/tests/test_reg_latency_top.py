@@ -4,16 +4,12 @@ import cocotb
 
 from lib.apb_access import ApbPins
 from lib.env import Env
-from lib.registers import RegionSetting
+from lib.registers import BOUND, IRQ_STATUS, MAX_LATENCY, OVER_COUNT, RegionSetting
 from model.encodings import Err, Req, line_of
 
 BASE = 0x0010_0000
 LIMIT = 0x0010_FFFF
-IRQ_STATUS = 0x01C
 IRQ_BOUND = 1 << 4
-MAX_LATENCY = 0x800
-BOUND = 0x804
-OVER_COUNT = 0x808
 STRIDE = 0x10
 TOP = 0xFFFF
 # DRAM returns each read this late, so that it outlasts the latency count. The

@@ -5,24 +5,16 @@ import cocotb
 from lib.apb_access import ApbPins
 from lib.cluster_agent import SnoopPlan
 from lib.env import Env
-from lib.registers import RegionSetting
+from lib.registers import BOUND, COMPACK_LOG, IRQ_ENABLE, IRQ_STATUS, MAX_LATENCY, MONITOR_STRIDE, OVER_COUNT, \
+    RegionSetting, SNOOP_LOG, SNOOP_TIMEOUT
 from lib.steps import cluster_step
 from model.encodings import Err, Req, State, address_of, line_of, tagged_line
 
 SHARED_BASE = 0x0010_0000
 SHARED_LIMIT = 0x001F_FFFF
-SNOOP_TIMEOUT = 0x014
-IRQ_STATUS = 0x01C
-IRQ_ENABLE = 0x020
-SNOOP_LOG = 0xA00
-COMPACK_LOG = 0xA10
 IRQ_SNOOP = 1 << 0
 IRQ_COMPACK = 1 << 1
 IRQ_BOUND = 1 << 4
-MAX_LATENCY = 0x800
-BOUND = 0x804
-OVER_COUNT = 0x808
-MONITOR_STRIDE = 0x10
 VALID = 1
 OVERFLOW = 2
 LATE_ANSWER = 300

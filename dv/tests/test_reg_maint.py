@@ -4,21 +4,13 @@ import cocotb
 
 from lib.apb_access import ApbPins
 from lib.env import Env
-from lib.registers import RegionSetting
+from lib.maint import MAINT_CMD, MAINT_END_HI, MAINT_END_LO, MAINT_ERRORS, MAINT_LINES, MAINT_OP, MAINT_START_HI, \
+    MAINT_START_LO, MAINT_STATUS
+from lib.registers import IRQ_STATUS, RegionSetting
 from model.encodings import address_of, line_of
 
 BASE = 0x0010_0000
 LIMIT = 0x001F_FFFF
-IRQ_STATUS = 0x01C
-MAINT_OP = 0xC00
-MAINT_START_LO = 0xC04
-MAINT_START_HI = 0xC08
-MAINT_END_LO = 0xC0C
-MAINT_END_HI = 0xC10
-MAINT_CMD = 0xC14
-MAINT_STATUS = 0xC18
-MAINT_LINES = 0xC1C
-MAINT_ERRORS = 0xC20
 START = 1
 ABORT = 2
 BUSY = 1

@@ -4,9 +4,8 @@ import cocotb
 
 from lib.env import Env
 from lib.register_checks import RegisterRun
+from lib.registers import ID, LOCKED_WAYS
 
-LOCKED_WAYS = 0x010
-ID = 0x000
 RANDOM_ACCESSES = 700
 
 

@@ -5,10 +5,10 @@ import cocotb
 from lib.apb_access import ApbPins
 from lib.axi_bursts import BurstPort
 from lib.env import Env
+from lib.registers import REGION
 from model.axi_burst import INCR, Burst
 from model.encodings import AxiResp, Err, Req, line_of
 
-REGION = 0x400
 STRIDE = 0x20
 GRANULE = 4096
 HIGH_BASE = 0x12_3450_0000
