@@ -629,13 +629,15 @@ clusters, the AXI masters and the DRAM controller must be reset with it,
 because a burst or a credit that survives on one side only would be taken as
 part of the next one. Assertion may be asynchronous. Release must be
 synchronous to ``clk_i``, as AXI requires of its interface reset, because a
-peer may act in the first cycle after it.
+peer may act in the first cycle after it. Cycles after a reset are counted
+from cycle 0, the first cycle with ``rst_ni`` high.
 
 The register block and the credit logic of the cluster ports leave reset in
-that first cycle, so an APB access or a credit pulse from a cluster there
-counts. The rest of the block leaves reset two cycles later through a
-two-stage synchronizer. Nothing is lost by the delay, because no port offers
-a credit or a ready before the initialization walk below is done.
+cycle 0, so an APB transfer whose setup phase is in cycle 0 completes
+normally and a credit pulse from a cluster in that cycle counts. The rest of
+the block leaves reset in cycle 2 through a two-stage synchronizer. Nothing
+is lost by the delay, because no port offers a credit or a ready before the
+initialization walk below is done.
 
 A reset discards every transaction in flight, the SLC contents (dirty lines
 included), the snoop filter, all credits and the schedule, region and
@@ -643,8 +645,8 @@ control registers. DRAM keeps the writes it had completed. After a reset in
 mid-traffic the testbench must treat every line that had a write in flight,
 or was dirty in a cluster or in the SLC, as unknown.
 
-After reset the block walks the filter and SLC tag arrays to clear them, one
-set per cycle, with both arrays walked in parallel.
+From cycle 2 the block walks the filter and SLC tag arrays to clear them,
+one set per cycle, with both arrays walked in parallel.
 
 .. list-table::
    :header-rows: 1
@@ -670,19 +672,16 @@ set per cycle, with both arrays walked in parallel.
      - 64
      - 64
 
-``STATUS.init_done`` is set at most 8 cycles after the walk, counted from the
-first rising edge of ``clk_i`` with ``rst_ni`` high. Until it is set, no
-``cluster_req_credit_o`` or ``cluster_dat_credit_o`` pulse is given, every
-``io_*_ready_o`` is low, and no valid output is asserted. The first credit
-pulses and readies come in the cycle ``init_done`` is set or later. After
-initialization each cluster port returns four request credits and two
-write-back line credits. The APB slave is usable from the first cycle after
-reset, and an APB transfer whose setup phase falls in that cycle completes
-normally.
+``STATUS.init_done`` is set no later than cycle ``W + 8``, where ``W`` is
+the walk in the table (cycle 520 in the full-size hn build). Until it is
+set, no ``cluster_req_credit_o`` or ``cluster_dat_credit_o`` pulse is given,
+every ``io_*_ready_o`` is low, and no valid output is asserted. The first
+credit pulses and readies come in the cycle ``init_done`` is set or later.
+After initialization each cluster port returns four request credits and two
+write-back line credits.
 
-The slot counter starts at slot 0 when the reset is released and runs
-during the walk. Software can read the current slot and the frame parity in
-``STATUS``.
+The slot counter starts slot 0 in cycle 2 and runs during the walk.
+Software can read the current slot and the frame parity in ``STATUS``.
 
 Cluster protocol
 ----------------
@@ -1434,9 +1433,9 @@ The controller may order reads and writes of one line as it likes, because
 the home never first asserts ARVALID for a line while a write of that line
 is in flight. A write of a line can be issued while a read of that line is
 in flight. That read belongs to a transaction that has already handed the
-line on, and the home drops its data. The home keeps ``dram_r_ready_o`` and ``dram_b_ready_o``
-high from the third cycle after ``rst_ni`` rises, when the rest of the
-block leaves reset.
+line on, and the home drops its data. The home keeps ``dram_r_ready_o``
+and ``dram_b_ready_o`` high from cycle 3 after a reset (see `Reset and
+initialization`_).
 
 The controller must keep these rules, and the testbench DRAM checks them:
 
@@ -2401,8 +2400,8 @@ The event counters count as follows.
        admitted
    * - ``IDLE_SLOTS``
      - every slot whose owner was not eligible at slot start, whether it was
-       reclaimed or stayed empty. The slot counter runs from the release of
-       reset, so the slots of the initialization walk count too.
+       reclaimed or stayed empty, the slots of the initialization walk
+       included
 
 Counters saturate at their largest value and stay there until they are
 cleared. A read returns the value the register held at the start of the
