@@ -40,8 +40,9 @@ non-coherent masters.
      - Snoop filter entries, 8 ways. ``slh_hn_top`` only.
 
 The SLC has ``SlcKib * 1024 / 512`` sets (256 or 64) and the filter has
-``FilterEntries / 8`` sets (512 or 128). No other value of either parameter
-is supported.
+``FilterEntries / 8`` sets (512 or 128). A line's set in either array is its
+line address modulo the number of sets of that array. No other value of
+either parameter is supported.
 
 Requesters
 ----------
@@ -1979,11 +1980,10 @@ region 2 misses the SLC.
 Registers
 ~~~~~~~~~
 
-The registers are at offsets 0xC00 to 0xC28, and every other offset from
-0xC00 to 0xCFF gives PSLVERR. They can be accessed from the first cycle
-after reset. The command registers (``MAINT_OP`` to ``MAINT_END_HI``) can be
-written at any time. A start copies them, so a write while a command runs
-only prepares the next command.
+The registers are at offsets 0xC00 to 0xC28. The command registers
+(``MAINT_OP`` to ``MAINT_END_HI``) can be written at any time. A start
+copies them, so a write while a command runs only prepares the next
+command.
 
 .. list-table::
    :header-rows: 1
@@ -2113,10 +2113,10 @@ Register map
 ------------
 
 Registers are 32 bits at word-aligned byte addresses, and writes honour
-``apb_pstrb_i``. Writes to RO registers are ignored without error, and the
-reserved ranges read as zero and ignore writes. Every other address gives
-PSLVERR, including an address that is not word aligned and offsets 0x14 to
-0x1C within each region block. Unused bits read as zero.
+``apb_pstrb_i``. Writes to RO registers are ignored without error. Every
+address that no register table lists gives PSLVERR, for example an address
+that is not word aligned, offsets 0x14 to 0x1C within each region block and
+0x80C + 0x10r. Unused bits read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -2293,9 +2293,7 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
 and an event in the same cycle as a clearing write wins.
 
 WC means that a write clears the whole register to zero, whatever its data
-and strobes. Offsets in the monitor window (0x800 to 0x8FF) and the log
-window (0xA00 to 0xAFF) that the table does not list give PSLVERR, as do
-0x80C + 0x10r. In the pool build ``FILTER_HITS``, ``SNOOPS_SENT``,
+and strobes. In the pool build ``FILTER_HITS``, ``SNOOPS_SENT``,
 ``BACK_INVALS`` and ``SNOOP_LOG`` stay zero, because there is no filter or
 snoop engine.
 
