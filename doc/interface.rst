@@ -618,7 +618,7 @@ Opcodes 12 to 15 are illegal. Snoop opcodes (``snp_opcode_e``) are 0
      - SLVERR
    * - 3
      - ``ErrDecode``
-     - Address in no enabled region
+     - Address in no enabled region, whatever the opcode
      - DECERR
 
 Reset and initialization
@@ -808,7 +808,8 @@ Snoops and snoop responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A snoop carries a 5-bit identifier, which is the tracker entry in bits 4:1
-and 1 in bit 0 for a back-invalidation. A cluster can see up to 32 snoops
+and 1 in bit 0 for a back-invalidation. The snoops of one round are on their
+``home_snp`` channels in the same cycle. A cluster can see up to 32 snoops
 outstanding and must accept a snoop in every cycle. It answers each snoop
 with one response (``kind`` 0, ``id`` = snoop identifier) and, when ``data``
 is 1, four snoop data beats (``kind`` 1, same identifier). The data beats may
@@ -896,7 +897,8 @@ Write-back crossing
 The cluster port checks every snoop response without data against the
 write-backs (WriteBackFull and WriteCleanFull) of that cluster that it still
 holds, counting one whose data beats are still arriving. A write-back stays
-checkable until the tracker reads its line. The cluster must send the
+checkable until the tracker reads its line, or until an invalidating
+crossing that is in time has taken it. The cluster must send the
 write-back request no later than the snoop response that answers a snoop of
 the line without data.
 
@@ -948,9 +950,9 @@ when the line is handed to it, after the crossing, so the write-back
 allocates nothing either. A design that runs lookups ahead must fill such a
 way with the newest line that the chain passes on.
 
-A write-back is superseded only by a round that is in time. If the round of
-an invalidating crossing times out, the write-back stays live, whether the
-late answer arrived before or after the timeout. The replayed data is dropped
+A write-back is superseded only by an answer that is in time. If the
+crossing cluster is late, the write-back stays live, whether its late
+answer arrived before or after the timeout. The replayed data is dropped
 with the late answer, and the write-back later writes the line into the SLC
 and clears the cluster from the filter as usual. In the example above, if
 cluster 0 answers in ``t + 25``, cluster 1 gets ``ErrNonData`` and v1
@@ -1029,12 +1031,12 @@ snoop answers except where the table says so.
      - SnpCleanInvalid to the owner if it is not the requester
      - Dirty snoop data into the SLC
      - Unchanged
-     - Owner cleared and removed
+     - Owner cleared, and removed unless it is the requester
    * - Clean to physical storage
      - SnpCleanInvalid to the owner if it is not the requester
      - Dirty snoop data into the SLC, then the SLC line to DRAM
      - Unchanged
-     - Owner cleared and removed
+     - Owner cleared, and removed unless it is the requester
    * - CleanInvalid
      - SnpCleanInvalid to others
      - Dirty snoop data into the SLC
@@ -1051,10 +1053,16 @@ snoop answers except where the table says so.
      - ``ErrNonData``
      - Unchanged
 
-A MakeUnique is issued only from I or SC, never from a unique or dirty
-state. The clean
-operations are issued only from I or SC, and CleanInvalid and MakeInvalid
-only from I. A requester is "present" when its filter presence bit is set.
+A cluster issues each request only from the states below.
+
+* ReadShared, CleanInvalid and MakeInvalid from I
+* ReadUnique, MakeUnique, CleanShared, clean to outer cache and clean to
+  physical storage from I or SC
+* CleanUnique from SC or SD
+* WriteBackFull and WriteCleanFull from UD or SD
+* Evict from UC, SC or UCE
+
+A requester is "present" when its filter presence bit is set.
 A CleanUnique whose requester lost its copy (to another cluster's
 invalidation or to a back-invalidation) is therefore answered with data.
 The filter keeps a cluster as owner after it answers SnpShared, so a
@@ -1099,20 +1107,29 @@ that cluster.
   write queue and any SLC copy of the line is dropped. A later transaction
   on the line sees it either way.
 * The filter is rewritten. Presence keeps every cluster the round did not
-  snoop (the requester included), the late clusters and the clusters that
-  kept a copy. The old owner stays owner if it was not snooped, was late or
-  kept a copy, and otherwise the line has no owner.
+  snoop (the requester included, with the presence it had before the
+  request), the late clusters and the clusters that kept a copy. The old
+  owner stays owner if it was not snooped, was late or kept a copy, and
+  otherwise the line has no owner. The late cluster's own requests of the
+  line in flight are therefore answered as if it had kept its copy, so its
+  CleanUnique, for example, is granted without data. A cluster that answers
+  late must treat the line as lost.
 * The pair (cluster, snoop identifier) is quarantined until the late
-  response arrives, which ends the quarantine and is dropped. A later round that would
-  use a quarantined pair toward that cluster finishes at once as timed out,
-  and the cluster does not see that snoop. That round counts the cluster
-  as late, so it is logged and sets ``IRQ_STATUS[0]`` like any other
-  timeout, and its requester gets the error above.
+  response and its data beats, if any, have arrived. They end the
+  quarantine and are dropped. A later round that would use a quarantined
+  pair toward that cluster finishes at once as timed out, and the cluster
+  does not see that snoop. This still holds for a round whose snoop would
+  be on the pins up to three cycles after the late response and its last
+  data beat. Such a round counts the cluster as late, so it is logged and
+  sets ``IRQ_STATUS[0]`` like any other timeout, and its requester gets the
+  error above.
 * A write-back of the late cluster that the round's snoop crossed is not
   superseded. It completes normally and writes its line, so a dirty line
   is never lost with a dropped answer (see `Write-back crossing`_).
 
-A back-invalidation that times out is logged as a lost line.
+A back-invalidation that times out is logged as a lost line. Its filter
+entry is freed all the same, and a copy that the late cluster keeps is no
+longer tracked or snooped.
 
 A round that times out ends no later than a round answered in time on the
 contract's last cycle, so the late cluster never makes a round longer. What
@@ -1132,7 +1149,12 @@ Back-invalidation
 
 When a cluster read must allocate a filter entry in a full set, the filter
 evicts a line that has no transaction waiting on it and sends
-SnpCleanInvalid to every cluster present for it. Dirty data from the
+SnpCleanInvalid to every cluster present for it. A transaction waits on its
+line while it is queued behind another one on that line and has not been
+looked up. The back-invalidation runs after the transactions on the line
+that have been looked up. If the round of one of them times out, its filter
+rewrite can come after the back-invalidation and leave the late cluster
+present. Dirty data from the
 back-invalidation is written into the SLC if the line is there, else to
 DRAM. The requester's own response does not wait for the back-invalidation.
 A back-invalidation uses snoop identifier bit 0 = 1 and the same contract
@@ -1605,10 +1627,12 @@ DRAM errors
 
 A DRAM read error (SLVERR or DECERR on any beat of the burst) gives the
 requester ``ErrData`` or SLVERR, leaves no copy in the SLC and changes no
-line. It is logged in the DRAM read log and sets ``IRQ_STATUS[3]``, also
-when the read was the line read of a partial write. A DRAM write error is
-logged with its line and its response and sets ``IRQ_STATUS[2]``. The line is not written again, and a later read of it
-returns what DRAM returns.
+line. The filter keeps the entry that the read's lookup wrote. The error is
+logged in the DRAM read log and sets ``IRQ_STATUS[3]``, also when the read
+was the line read of a partial write. A DRAM write error is logged with its
+line and its response and sets ``IRQ_STATUS[2]``. The line is not written
+again. Reads of it return the SLC's copy while the SLC holds the line, and
+what DRAM returns after that.
 
 Admission and regions
 ---------------------
@@ -2387,7 +2411,8 @@ The event counters count as follows.
    * - ``FILTER_HITS``
      - every lookup of a transaction that reads the filter (a shareable
        region and a cluster request or a snoopable AXI access) and finds a
-       valid entry for its line, whatever the presence bits
+       valid entry for its line, whatever the presence bits. An entry whose
+       last present cluster is removed is invalidated.
    * - ``SNOOPS_SENT``
      - every snoop on a ``home_snp`` channel, so a snoop multicast to three
        clusters counts three, back-invalidations included
