@@ -261,12 +261,15 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
   derived 50 lines.
 - The term checks are excused for a DRAM read over its 40-cycle limit and,
   for every live entry, while an SLC victim waits for room in the write
-  queue, which happens only when DRAM writes break their rule. A DRAM
-  controller that holds ARREADY low for thousands of cycles makes `TermS`
-  and `TermH` fire although every result stays correct, because that
-  breach of the DRAM rules is not excused. The count of victim reads that
-  carry another transaction's class and age (two per transaction) is argued
-  in `doc/latency.rst` and not asserted.
+  queue. A DRAM controller that breaks its rules in other ways makes the
+  checks fire although every result stays correct. With write responses
+  later than 40 cycles, the tracker's own writes can wait for room before
+  any victim does, and that wait is not excused (`TermHm` fires while an SLC
+  clean walk of the pool build fills the queue, for example). A controller
+  that holds ARREADY low for thousands of cycles makes `TermS` and `TermH`
+  fire. The count of victim reads that carry another transaction's class
+  and age (two per transaction) is argued in `doc/latency.rst` and not
+  asserted.
 - `test_axi_pool_eight_entries` reaches DRAM reads from all eight entries
   of a pool port only with DRAM reads at 80 cycles, twice the specification's
   limit. Time-critical AXI pieces and time-critical maintenance line
