@@ -40,8 +40,9 @@ non-coherent masters.
      - Snoop filter entries, 8 ways. ``slh_hn_top`` only.
 
 The SLC has ``SlcKib * 1024 / 512`` sets (256 or 64) and the filter has
-``FilterEntries / 8`` sets (512 or 128). No other value of either parameter
-is supported.
+``FilterEntries / 8`` sets (512 or 128). A line's set in either array is its
+line address modulo the number of sets of that array. No other value of
+either parameter is supported.
 
 Requesters
 ----------
@@ -617,7 +618,7 @@ Opcodes 12 to 15 are illegal. Snoop opcodes (``snp_opcode_e``) are 0
      - SLVERR
    * - 3
      - ``ErrDecode``
-     - Address in no enabled region
+     - Address in no enabled region, whatever the opcode
      - DECERR
 
 Reset and initialization
@@ -629,13 +630,15 @@ clusters, the AXI masters and the DRAM controller must be reset with it,
 because a burst or a credit that survives on one side only would be taken as
 part of the next one. Assertion may be asynchronous. Release must be
 synchronous to ``clk_i``, as AXI requires of its interface reset, because a
-peer may act in the first cycle after it.
+peer may act in the first cycle after it. Cycles after a reset are counted
+from cycle 0, the first cycle with ``rst_ni`` high.
 
 The register block and the credit logic of the cluster ports leave reset in
-that first cycle, so an APB access or a credit pulse from a cluster there
-counts. The rest of the block leaves reset two cycles later through a
-two-stage synchronizer. Nothing is lost by the delay, because no port offers
-a credit or a ready before the initialization walk below is done.
+cycle 0, so an APB transfer whose setup phase is in cycle 0 completes
+normally and a credit pulse from a cluster in that cycle counts. The rest of
+the block leaves reset in cycle 2 through a two-stage synchronizer. Nothing
+is lost by the delay, because no port offers a credit or a ready before the
+initialization walk below is done.
 
 A reset discards every transaction in flight, the SLC contents (dirty lines
 included), the snoop filter, all credits and the schedule, region and
@@ -643,8 +646,8 @@ control registers. DRAM keeps the writes it had completed. After a reset in
 mid-traffic the testbench must treat every line that had a write in flight,
 or was dirty in a cluster or in the SLC, as unknown.
 
-After reset the block walks the filter and SLC tag arrays to clear them, one
-set per cycle, with both arrays walked in parallel.
+From cycle 2 the block walks the filter and SLC tag arrays to clear them,
+one set per cycle, with both arrays walked in parallel.
 
 .. list-table::
    :header-rows: 1
@@ -670,19 +673,16 @@ set per cycle, with both arrays walked in parallel.
      - 64
      - 64
 
-``STATUS.init_done`` is set at most 8 cycles after the walk, counted from the
-first rising edge of ``clk_i`` with ``rst_ni`` high. Until it is set, no
-``cluster_req_credit_o`` or ``cluster_dat_credit_o`` pulse is given, every
-``io_*_ready_o`` is low, and no valid output is asserted. The first credit
-pulses and readies come in the cycle ``init_done`` is set or later. After
-initialization each cluster port returns four request credits and two
-write-back line credits. The APB slave is usable from the first cycle after
-reset, and an APB transfer whose setup phase falls in that cycle completes
-normally.
+``STATUS.init_done`` is set no later than cycle ``W + 8``, where ``W`` is
+the walk in the table (cycle 520 in the full-size hn build). Until it is
+set, no ``cluster_req_credit_o`` or ``cluster_dat_credit_o`` pulse is given,
+every ``io_*_ready_o`` is low, and no valid output is asserted. The first
+credit pulses and readies come in the cycle ``init_done`` is set or later.
+After initialization each cluster port returns four request credits and two
+write-back line credits.
 
-The slot counter starts at slot 0 when the reset is released and runs
-during the walk. Software can read the current slot and the frame parity in
-``STATUS``.
+The slot counter starts slot 0 in cycle 2 and runs during the walk.
+Software can read the current slot and the frame parity in ``STATUS``.
 
 Cluster protocol
 ----------------
@@ -808,7 +808,8 @@ Snoops and snoop responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A snoop carries a 5-bit identifier, which is the tracker entry in bits 4:1
-and 1 in bit 0 for a back-invalidation. A cluster can see up to 32 snoops
+and 1 in bit 0 for a back-invalidation. The snoops of one round are on their
+``home_snp`` channels in the same cycle. A cluster can see up to 32 snoops
 outstanding and must accept a snoop in every cycle. It answers each snoop
 with one response (``kind`` 0, ``id`` = snoop identifier) and, when ``data``
 is 1, four snoop data beats (``kind`` 1, same identifier). The data beats may
@@ -896,7 +897,8 @@ Write-back crossing
 The cluster port checks every snoop response without data against the
 write-backs (WriteBackFull and WriteCleanFull) of that cluster that it still
 holds, counting one whose data beats are still arriving. A write-back stays
-checkable until the tracker reads its line. The cluster must send the
+checkable until the tracker reads its line, or until an invalidating
+crossing that is in time has taken it. The cluster must send the
 write-back request no later than the snoop response that answers a snoop of
 the line without data.
 
@@ -948,9 +950,9 @@ when the line is handed to it, after the crossing, so the write-back
 allocates nothing either. A design that runs lookups ahead must fill such a
 way with the newest line that the chain passes on.
 
-A write-back is superseded only by a round that is in time. If the round of
-an invalidating crossing times out, the write-back stays live, whether the
-late answer arrived before or after the timeout. The replayed data is dropped
+A write-back is superseded only by an answer that is in time. If the
+crossing cluster is late, the write-back stays live, whether its late
+answer arrived before or after the timeout. The replayed data is dropped
 with the late answer, and the write-back later writes the line into the SLC
 and clears the cluster from the filter as usual. In the example above, if
 cluster 0 answers in ``t + 25``, cluster 1 gets ``ErrNonData`` and v1
@@ -1029,12 +1031,12 @@ snoop answers except where the table says so.
      - SnpCleanInvalid to the owner if it is not the requester
      - Dirty snoop data into the SLC
      - Unchanged
-     - Owner cleared and removed
+     - Owner cleared, and removed unless it is the requester
    * - Clean to physical storage
      - SnpCleanInvalid to the owner if it is not the requester
      - Dirty snoop data into the SLC, then the SLC line to DRAM
      - Unchanged
-     - Owner cleared and removed
+     - Owner cleared, and removed unless it is the requester
    * - CleanInvalid
      - SnpCleanInvalid to others
      - Dirty snoop data into the SLC
@@ -1051,10 +1053,16 @@ snoop answers except where the table says so.
      - ``ErrNonData``
      - Unchanged
 
-A MakeUnique is issued only from I or SC, never from a unique or dirty
-state. The clean
-operations are issued only from I or SC, and CleanInvalid and MakeInvalid
-only from I. A requester is "present" when its filter presence bit is set.
+A cluster issues each request only from the states below.
+
+* ReadShared, CleanInvalid and MakeInvalid from I
+* ReadUnique, MakeUnique, CleanShared, clean to outer cache and clean to
+  physical storage from I or SC
+* CleanUnique from SC or SD
+* WriteBackFull and WriteCleanFull from UD or SD
+* Evict from UC, SC or UCE
+
+A requester is "present" when its filter presence bit is set.
 A CleanUnique whose requester lost its copy (to another cluster's
 invalidation or to a back-invalidation) is therefore answered with data.
 The filter keeps a cluster as owner after it answers SnpShared, so a
@@ -1099,20 +1107,29 @@ that cluster.
   write queue and any SLC copy of the line is dropped. A later transaction
   on the line sees it either way.
 * The filter is rewritten. Presence keeps every cluster the round did not
-  snoop (the requester included), the late clusters and the clusters that
-  kept a copy. The old owner stays owner if it was not snooped, was late or
-  kept a copy, and otherwise the line has no owner.
+  snoop (the requester included, with the presence it had before the
+  request), the late clusters and the clusters that kept a copy. The old
+  owner stays owner if it was not snooped, was late or kept a copy, and
+  otherwise the line has no owner. The late cluster's own requests of the
+  line in flight are therefore answered as if it had kept its copy, so its
+  CleanUnique, for example, is granted without data. A cluster that answers
+  late must treat the line as lost.
 * The pair (cluster, snoop identifier) is quarantined until the late
-  response arrives, which ends the quarantine and is dropped. A later round that would
-  use a quarantined pair toward that cluster finishes at once as timed out,
-  and the cluster does not see that snoop. That round counts the cluster
-  as late, so it is logged and sets ``IRQ_STATUS[0]`` like any other
-  timeout, and its requester gets the error above.
+  response and its data beats, if any, have arrived. They end the
+  quarantine and are dropped. A later round that would use a quarantined
+  pair toward that cluster finishes at once as timed out, and the cluster
+  does not see that snoop. This still holds for a round whose snoop would
+  be on the pins up to three cycles after the late response and its last
+  data beat. Such a round counts the cluster as late, so it is logged and
+  sets ``IRQ_STATUS[0]`` like any other timeout, and its requester gets the
+  error above.
 * A write-back of the late cluster that the round's snoop crossed is not
   superseded. It completes normally and writes its line, so a dirty line
   is never lost with a dropped answer (see `Write-back crossing`_).
 
-A back-invalidation that times out is logged as a lost line.
+A back-invalidation that times out is logged as a lost line. Its filter
+entry is freed all the same, and a copy that the late cluster keeps is no
+longer tracked or snooped.
 
 A round that times out ends no later than a round answered in time on the
 contract's last cycle, so the late cluster never makes a round longer. What
@@ -1132,7 +1149,12 @@ Back-invalidation
 
 When a cluster read must allocate a filter entry in a full set, the filter
 evicts a line that has no transaction waiting on it and sends
-SnpCleanInvalid to every cluster present for it. Dirty data from the
+SnpCleanInvalid to every cluster present for it. A transaction waits on its
+line while it is queued behind another one on that line and has not been
+looked up. The back-invalidation runs after the transactions on the line
+that have been looked up. If the round of one of them times out, its filter
+rewrite can come after the back-invalidation and leave the late cluster
+present. Dirty data from the
 back-invalidation is written into the SLC if the line is there, else to
 DRAM. The requester's own response does not wait for the back-invalidation.
 A back-invalidation uses snoop identifier bit 0 = 1 and the same contract
@@ -1434,9 +1456,9 @@ The controller may order reads and writes of one line as it likes, because
 the home never first asserts ARVALID for a line while a write of that line
 is in flight. A write of a line can be issued while a read of that line is
 in flight. That read belongs to a transaction that has already handed the
-line on, and the home drops its data. The home keeps ``dram_r_ready_o`` and ``dram_b_ready_o``
-high from the third cycle after ``rst_ni`` rises, when the rest of the
-block leaves reset.
+line on, and the home drops its data. The home keeps ``dram_r_ready_o``
+and ``dram_b_ready_o`` high from cycle 3 after a reset (see `Reset and
+initialization`_).
 
 The controller must keep these rules, and the testbench DRAM checks them:
 
@@ -1605,10 +1627,12 @@ DRAM errors
 
 A DRAM read error (SLVERR or DECERR on any beat of the burst) gives the
 requester ``ErrData`` or SLVERR, leaves no copy in the SLC and changes no
-line. It is logged in the DRAM read log and sets ``IRQ_STATUS[3]``, also
-when the read was the line read of a partial write. A DRAM write error is
-logged with its line and its response and sets ``IRQ_STATUS[2]``. The line is not written again, and a later read of it
-returns what DRAM returns.
+line. The filter keeps the entry that the read's lookup wrote. The error is
+logged in the DRAM read log and sets ``IRQ_STATUS[3]``, also when the read
+was the line read of a partial write. A DRAM write error is logged with its
+line and its response and sets ``IRQ_STATUS[2]``. The line is not written
+again. Reads of it return the SLC's copy while the SLC holds the line, and
+what DRAM returns after that.
 
 Admission and regions
 ---------------------
@@ -1980,11 +2004,10 @@ region 2 misses the SLC.
 Registers
 ~~~~~~~~~
 
-The registers are at offsets 0xC00 to 0xC28, and every other offset from
-0xC00 to 0xCFF gives PSLVERR. They can be accessed from the first cycle
-after reset. The command registers (``MAINT_OP`` to ``MAINT_END_HI``) can be
-written at any time. A start copies them, so a write while a command runs
-only prepares the next command.
+The registers are at offsets 0xC00 to 0xC28. The command registers
+(``MAINT_OP`` to ``MAINT_END_HI``) can be written at any time. A start
+copies them, so a write while a command runs only prepares the next
+command.
 
 .. list-table::
    :header-rows: 1
@@ -2114,10 +2137,10 @@ Register map
 ------------
 
 Registers are 32 bits at word-aligned byte addresses, and writes honour
-``apb_pstrb_i``. Writes to RO registers are ignored without error, and the
-reserved ranges read as zero and ignore writes. Every other address gives
-PSLVERR, including an address that is not word aligned and offsets 0x14 to
-0x1C within each region block. Unused bits read as zero.
+``apb_pstrb_i``. Writes to RO registers are ignored without error. Every
+address that no register table lists gives PSLVERR, for example an address
+that is not word aligned, offsets 0x14 to 0x1C within each region block and
+0x80C + 0x10r. Unused bits read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -2294,9 +2317,7 @@ PSLVERR, including an address that is not word aligned and offsets 0x14 to
 and an event in the same cycle as a clearing write wins.
 
 WC means that a write clears the whole register to zero, whatever its data
-and strobes. Offsets in the monitor window (0x800 to 0x8FF) and the log
-window (0xA00 to 0xAFF) that the table does not list give PSLVERR, as do
-0x80C + 0x10r. In the pool build ``FILTER_HITS``, ``SNOOPS_SENT``,
+and strobes. In the pool build ``FILTER_HITS``, ``SNOOPS_SENT``,
 ``BACK_INVALS`` and ``SNOOP_LOG`` stay zero, because there is no filter or
 snoop engine.
 
@@ -2390,7 +2411,8 @@ The event counters count as follows.
    * - ``FILTER_HITS``
      - every lookup of a transaction that reads the filter (a shareable
        region and a cluster request or a snoopable AXI access) and finds a
-       valid entry for its line, whatever the presence bits
+       valid entry for its line, whatever the presence bits. An entry whose
+       last present cluster is removed is invalidated.
    * - ``SNOOPS_SENT``
      - every snoop on a ``home_snp`` channel, so a snoop multicast to three
        clusters counts three, back-invalidations included
@@ -2401,8 +2423,8 @@ The event counters count as follows.
        admitted
    * - ``IDLE_SLOTS``
      - every slot whose owner was not eligible at slot start, whether it was
-       reclaimed or stayed empty. The slot counter runs from the release of
-       reset, so the slots of the initialization walk count too.
+       reclaimed or stayed empty, the slots of the initialization walk
+       included
 
 Counters saturate at their largest value and stay there until they are
 cleared. A read returns the value the register held at the start of the
