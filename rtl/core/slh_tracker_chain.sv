@@ -293,7 +293,10 @@ module slh_tracker_chain
   `SLH_ASSERT(PassedEntryReleased, (own_claim_i & passed_i & ~released_o) == '0)
 
   // An entry admitted behind a live claim on its line waits for its hand-over,
-  // and its line is clear only once that claim has ended
+  // and its line is clear only once that claim has ended. The clear check also
+  // ends with the claim of the entry behind, because an entry that took a
+  // passed line can retire and be admitted again, for another line, while the
+  // entry ahead still owes its SLC write.
   for (genvar e = 0; e < NumEntries; e++) begin : gen_order_ahead
     for (genvar f = 0; f < NumEntries; f++) begin : gen_order_behind
       if (e != f) begin : gen_pair
@@ -302,7 +305,7 @@ module slh_tracker_chain
                     !released_o[f] until !hold_i[e])
         `SLH_ASSERT(ClearAfterWritesAhead,
                     adm_valid_i && (adm_entry_i == entry_t'(f)) && adm_hit_own[e] |=>
-                    !clear_o[f] until !own_claim_i[e])
+                    !clear_o[f] until (!own_claim_i[e] || !own_claim_i[f]))
         `SLH_ASSERT(WaitsOnItsOwnLine,
                     wait_own_q[f][e] && own_claim_i[e] && own_claim_i[f] |-> line_i[e] == line_i[f])
       end
@@ -322,5 +325,6 @@ module slh_tracker_chain
   `SLH_COVER(EntryChained, adm_valid_i && (adm_hit_own != '0))
   `SLH_COVER(ReleasedBeforeClear, (released_o & ~clear_o) != '0)
   `SLH_COVER(EntryBehindBackInval, new_bi && ((bi_hit_own & ~passed_i) != '0))
+  `SLH_COVER(ReusedWhileAheadClaims, adm_valid_i && ((wait_own_q[adm_entry_i] & own_claim_i) != '0))
 
 endmodule
