@@ -142,12 +142,15 @@ module slh_tracker_chain_formal
   );
 
   // The pair under watch, free but fixed, and whether the first was admitted
-  // before the second while holding the same line
+  // before the second while holding the same line. The watch ends with either
+  // claim, because the second may retire and be admitted again while the first
+  // still claims.
   logic   started_q = 1'b0;
   index_t first_q;
   index_t second_q;
   logic   ahead_q;
   logic   chained_q;
+  logic   was_behind_q;
 
   always_ff @(posedge clk_i) begin
     started_q <= rst_n;
@@ -167,6 +170,7 @@ module slh_tracker_chain_formal
       sv_line_q <= '0;
       ahead_q <= 1'b0;
       chained_q <= 1'b0;
+      was_behind_q <= 1'b0;
     end else begin
       for (int e = 0; e < UsedEntries; e++) begin
         if (hold_drop_i[e]) begin
@@ -214,6 +218,12 @@ module slh_tracker_chain_formal
       end
       if (!own_claim_q[second_i]) begin
         chained_q <= 1'b0;
+      end
+      if (ahead_q) begin
+        was_behind_q <= 1'b1;
+      end
+      if (!own_claim_q[first_i]) begin
+        was_behind_q <= 1'b0;
       end
     end
   end
@@ -318,9 +328,11 @@ module slh_tracker_chain_formal
         assert (!clear[second_i]);
       end
 
-      // The proof is not vacuous: a chain forms and is released in turn, and a
-      // back-invalidation holds back an entry on its line
+      // The proof is not vacuous: a chain forms and is released in turn, the
+      // entry behind is admitted again while the entry ahead still claims, and
+      // a back-invalidation holds back an entry on its line
       cover (chained_q && !ahead_q && released[second_i]);
+      cover (was_behind_q && adm_valid_i && (adm_entry_i == second_i) && own_claim_q[first_i]);
       cover (ahead_q && released[second_i] && !clear[second_i]);
       cover (ahead_q && pass_src_valid[second_i] && (pass_src[second_i] == entry_t'(first_i)));
       cover ((bi_claim_q & bi_released[UsedEntries-1:0]) != '0 && own_claim_q[first_i] &&
