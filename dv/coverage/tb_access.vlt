@@ -17,7 +17,8 @@ public_flat_rw -module "slh_monitor" -var "event_count_q"
 public_flat_rw -module "slh_maint_regs" -var "lines_q"
 public_flat_rw -module "slh_maint_regs" -var "errors_q"
 
-// Entry state that test_slc_write_behind_hand_over samples every cycle
+// Entry state that test_slc_write_behind_hand_over and test_chain_entry_reused
+// sample every cycle
 public_flat_rw -module "slh_tracker_entry" -var "phase_q"
 public_flat_rw -module "slh_tracker_entry" -var "own_claim_q"
 public_flat_rw -module "slh_tracker_entry" -var "hold_q"
@@ -26,6 +27,7 @@ public_flat_rw -module "slh_tracker_entry" -var "write_need"
 public_flat_rw -module "slh_tracker_entry" -var "write_slc"
 public_flat_rw -module "slh_tracker_entry" -var "sv_claim"
 public_flat_rw -module "slh_tracker_entry" -var "clear_i"
+public_flat_rw -module "slh_tracker_entry" -var "pass_capture_q"
 
 // Tracker requests that the line-passing tests count (dv/tests/lib/line_reads.py)
 public_flat_rw -module "slh_home_core" -var "mem_rd_valid"
