@@ -284,7 +284,10 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
   and the proof was not run again after that change.
 - The cover point `SlcWriteWaitsForWritesAhead` is reached only by
   `test_slc_write_behind_hand_over`, which answers DRAM writes after 400
-  cycles, outside the DRAM write contract.
+  cycles, outside the DRAM write contract. The same holds for
+  `ReusedWhileAheadClaims` and `test_chain_entry_reused`, in which the
+  entry ahead keeps its claim that long only because its SLC write waits
+  behind a victim read for room in the victim buffer.
 - The DRAM read limit mark that excuses a transaction from its term checks
   exists only in simulation builds with assertions on.
 - The lookup pipeline's unit test model and `test_tc_admission`,
