@@ -135,6 +135,7 @@ module slh_tracker
   entry_mask_t                    bi_pass_avail;
   entry_mask_t                    pass_avail;
   entry_mask_t                    pass_poison;
+  entry_mask_t                    pass_void;
   line_t         [NumEntries-1:0] pass_line;
   entry_mask_t                    buf_pass;
   entry_mask_t                    bi_released;
@@ -765,9 +766,11 @@ module slh_tracker
         .successor_i        (successor[e]),
         .pass_taken_i       (pass_taken[e]),
         .pass_poison_i      (pass_poison[pass_src_q]),
+        .pass_void_i        (pass_void[pass_src_q]),
         .pass_line_bi_i     (pass_bi_q),
         .pass_avail_o       (pass_avail[e]),
         .pass_poison_o      (pass_poison[e]),
+        .pass_void_o        (pass_void[e]),
         .pass_line_o        (pass_line[e]),
         .buf_pass_o         (buf_pass[e]),
         .bi_take_valid_i    (bi_take_valid[e]),

@@ -76,9 +76,11 @@ module slh_tracker_decide
         write_slc_o = result_i.slc_pin && (op_i != OpCleanPhysical);
         drop_o = slc_target && !write_slc_o;
       end else begin
-        drop_o  = result_i.slc_fill;
-        // The SLC line read for a clean to physical storage still goes out
-        write_o = (op_i == OpCleanPhysical) && result_i.slc_dirty;
+        drop_o = result_i.slc_fill;
+        // The SLC line read for a clean to physical storage can hold beats
+        // of the late answer, so we write nothing. The rewrite marks the
+        // pinned way dirty again instead, because the lookup cleaned it.
+        write_slc_o = (op_i == OpCleanPhysical) && result_i.slc_dirty;
       end
     end else if (is_read(op_i, result_i.requester_lost)) begin
       if (dram_failed) begin

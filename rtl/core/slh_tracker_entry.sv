@@ -60,9 +60,11 @@ module slh_tracker_entry
     input  logic  successor_i,
     input  logic  pass_taken_i,
     input  logic  pass_poison_i,
+    input  logic  pass_void_i,
     input  logic  pass_line_bi_i,
     output logic  pass_avail_o,
     output logic  pass_poison_o,
+    output logic  pass_void_o,
     output line_t pass_line_o,
     output logic  buf_pass_o,
     input  logic  bi_take_valid_i,
@@ -288,7 +290,8 @@ module slh_tracker_entry
   // The taker then reads neither the SLC nor DRAM. Its own snoop data still
   // wins on every beat, and a poisoned line counts as a failed DRAM read. An
   // entry sent back behind a back-invalidation keeps the line it took, which
-  // is still the newest unless the back-invalidation passes another.
+  // is still the newest unless the back-invalidation passes another, or an
+  // empty pass after a late answer, which leaves the entry with no line.
   logic pass_req;
   logic pass_grant;
   logic pass_capture_q;
@@ -304,6 +307,7 @@ module slh_tracker_entry
   logic bi_take_req;
   logic bi_take_capture;
   logic bi_pass_poison;
+  logic bi_pass_void;
 
   assign pass_req = hold_q && pass_src_valid_i && (!pass_have_q || pass_src_bi_i) &&
       !pass_capture_q;
@@ -607,6 +611,7 @@ module slh_tracker_entry
       .capture_i       (buf_capture_q),
       .pass_i          (pass_capture_q),
       .pass_poison_i   (pass_poison_i),
+      .pass_void_i     (pass_void_i),
       .bi_take_i       (bi_take_capture),
       .bi_open_i       (bi_open),
       .write_back_i    (is_write_back(op_q)),
@@ -639,6 +644,10 @@ module slh_tracker_entry
   // error of a failed read. Snoop data that the class drops replaced the own
   // buffer, and a partial write without a whole base leaves the newest line
   // in the SLC only, so the entry then has nothing to pass.
+  // After a timed-out round the buffer can hold beats of the late answer, or
+  // a line whose dirty holder answered late, so the entry passes only a whole
+  // line it writes and no error either. The entry behind then reads for
+  // itself once the writes of this one are taken.
   logic line_now;
 
   assign line_now = decide_write_whole || decide_data || (!snoop_line && base_whole);
@@ -663,12 +672,12 @@ module slh_tracker_entry
         passed_on_q <= 1'b0;
       end
       if (pass_capture_q) begin
-        pass_have_q   <= 1'b1;
+        pass_have_q   <= !pass_void_i;
         pass_poison_q <= pass_poison_i;
       end
       if (settle) begin
-        line_out_q <= line_now;
-        line_poison_q <= !line_now && line_err && !snoop_line;
+        line_out_q <= timed_out ? decide_write_whole : line_now;
+        line_poison_q <= !timed_out && !line_now && line_err && !snoop_line;
         wrote_q <= decide_write_whole;
       end
       if (pass_taken_i) begin
@@ -681,6 +690,7 @@ module slh_tracker_entry
   // grant of the previous cycle chose
   assign pass_avail_o  = hold_q && resolved && (line_out_q || line_poison_q) && !passed_on_q;
   assign pass_poison_o = pass_line_bi_i ? bi_pass_poison : line_poison_q;
+  assign pass_void_o   = pass_line_bi_i && bi_pass_void;
   assign pass_line_o   = pass_line_bi_i ? alt : (wrote_q ? write_data : data);
 
   // Own snoop round, SLC reads and DRAM read
@@ -760,6 +770,7 @@ module slh_tracker_entry
       .done_i        (done_bi),
       .done_data_i   (bi_done_i.data),
       .done_dirty_i  (bi_done_i.data && bi_done_i.pass_dirty),
+      .done_late_i   (bi_done_i.timed_out != '0),
       .lookup_need_o (bi_lookup_need),
       .lookup_taken_i(bi_lookup_taken),
       .lookup_retry_i(rsp_dirty && lookup_rsp_i.retry),
@@ -773,6 +784,7 @@ module slh_tracker_entry
       .pass_taken_i  (bi_pass_taken_i),
       .pass_avail_o  (bi_pass_avail_o),
       .pass_poison_o (bi_pass_poison),
+      .pass_void_o   (bi_pass_void),
       .claim_o       (bi_claim),
       .line_o        (bi_line)
   );
@@ -962,5 +974,62 @@ module slh_tracker_entry
              (phase_q == PhaseRun) && write_need && write_slc && !sv_claim && !clear_i)
   `SLH_COVER(SnoopTimeoutSeen, settle && timed_out)
   `SLH_COVER(BackInvalToSlc, want_bi_slc)
+
+  // After a late answer an entry offers no line it did not write, and the
+  // only line it writes is whole round data that came in time
+  `SLH_ASSERT(TimedOutOffersOwnWrite, pass_avail_o && timed_out |-> wrote_q && !line_poison_q)
+  `SLH_ASSERT(TimedOutWritesRoundLine,
+              settle && timed_out && decide_write_whole |-> snoop_line && snoop_whole)
+  `SLH_ASSERT(
+      DirtyRewriteToPinnedWay,
+      lookup_req_o && (lookup_o.kind == LookupFilterRewrite) && lookup_o.rewrite_dirty |-> result_q.slc_pin)
+  `SLH_ASSERT(EmptyPassOnlyToOwnLine, bi_take_capture |-> !pass_void_i)
+  `SLH_COVER(TimedOutOverPassedLine, settle && timed_out && pass_have_q)
+
+`ifdef SLH_ASSERTS_ON
+  // Beats of a round that ended late
+  logic own_beats_q;
+  logic bi_beats_q;
+  logic bi_late_q;
+  logic own_late_beats;
+  logic bi_late_beats;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_beats_q <= 1'b0;
+      bi_beats_q  <= 1'b0;
+      bi_late_q   <= 1'b0;
+    end else begin
+      if (adm_valid_i) begin
+        own_beats_q <= 1'b0;
+      end else if (snoop_beat_now != '0) begin
+        own_beats_q <= 1'b1;
+      end
+      if (bi_open) begin
+        bi_beats_q <= 1'b0;
+        bi_late_q  <= 1'b0;
+      end else begin
+        if (bi_beat_now != '0) begin
+          bi_beats_q <= 1'b1;
+        end
+        if (done_bi) begin
+          bi_late_q <= (bi_done_i.timed_out != '0) && !bi_done_i.data;
+        end
+      end
+    end
+  end
+
+  assign own_late_beats = own_beats_q && timed_out && !snoop_line;
+  assign bi_late_beats  = bi_beats_q && bi_late_q;
+
+  // A late beat never stays in a line that is passed, written or answered with
+  `SLH_ASSERT(LateBeatsNotPassed, own_late_beats |-> !pass_avail_o)
+  `SLH_ASSERT(LateBeatsNotWritten,
+              own_late_beats |-> !want_own_slc && !want_own_mem && !want_persist_mem)
+  `SLH_ASSERT(LateBeatsNotAnswered, own_late_beats |-> !dat_req_o)
+  `SLH_ASSERT(LateBiBeatsNotPassed, bi_late_beats && bi_pass_avail_o |-> bi_pass_void)
+  `SLH_ASSERT(LateBiBeatsNotWritten, bi_late_beats |-> !want_bi_slc && !want_bi_mem)
+  `SLH_COVER(LateBeatsDropped, settle && own_late_beats)
+`endif
 
 endmodule

@@ -6,7 +6,9 @@
 // and written there on a hit, or else to memory. Like any entry on a chain,
 // the back-invalidation takes the line from the entry ahead on the victim line
 // before its round, lets its own round data replace it, and passes the result
-// to the entry behind before it gives up the claim.
+// to the entry behind before it gives up the claim. A round that times out
+// passes only the dirty line it writes, or else an empty pass that makes the
+// entry behind drop any line it kept and read for itself.
 `include "slh_assert.svh"
 
 module slh_tracker_entry_back_inval
@@ -33,6 +35,7 @@ module slh_tracker_entry_back_inval
     input  logic       done_i,
     input  logic       done_data_i,
     input  logic       done_dirty_i,
+    input  logic       done_late_i,
 
     // SLC lookup and write of the dirty line
     output logic lookup_need_o,
@@ -52,6 +55,7 @@ module slh_tracker_entry_back_inval
     input  logic pass_taken_i,
     output logic pass_avail_o,
     output logic pass_poison_o,
+    output logic pass_void_o,
 
     output logic       claim_o,
     output line_addr_t line_o
@@ -71,13 +75,15 @@ module slh_tracker_entry_back_inval
   logic          taken_line_q;
   logic          taken_poison_q;
   logic          round_line_q;
+  logic          void_q;
   logic          passed_on_q;
   logic          linger_q;
   logic          line_held;
   logic          work_ends;
   logic          pass_owed;
 
-  assign line_held = round_line_q || (done_i && done_data_i) || taken_line_q || taken_poison_q;
+  assign line_held = round_line_q || void_q || taken_line_q || taken_poison_q ||
+      (done_i && (done_data_i || done_late_i));
   assign work_ends = (done_i && !done_dirty_i) || write_taken_i;
   assign pass_owed = line_held && waited_i && !passed_on_q && !pass_taken_i;
 
@@ -93,6 +99,7 @@ module slh_tracker_entry_back_inval
       taken_line_q <= 1'b0;
       taken_poison_q <= 1'b0;
       round_line_q <= 1'b0;
+      void_q <= 1'b0;
       passed_on_q <= 1'b0;
       linger_q <= 1'b0;
     end else begin
@@ -106,6 +113,7 @@ module slh_tracker_entry_back_inval
         taken_line_q <= 1'b0;
         taken_poison_q <= 1'b0;
         round_line_q <= 1'b0;
+        void_q <= 1'b0;
         passed_on_q <= 1'b0;
       end
 
@@ -126,6 +134,16 @@ module slh_tracker_entry_back_inval
         if (done_dirty_i) begin
           lookup_need_q <= 1'b1;
         end
+      end
+
+      // After a late answer the taken line or clean round data can be a value
+      // whose only dirty holder answered late, and beats of the late cluster
+      // can sit in the line, so we keep only a dirty line that we write
+      if (done_i && done_late_i) begin
+        round_line_q <= done_dirty_i;
+        void_q <= !done_dirty_i;
+        taken_line_q <= 1'b0;
+        taken_poison_q <= 1'b0;
       end
 
       if (lookup_taken_i) begin
@@ -168,10 +186,12 @@ module slh_tracker_entry_back_inval
   assign claim_o = claim_q || linger_q;
   assign line_o = line_q;
 
-  // Round data, else the line taken from ahead, else nothing
+  // Round data, else the line taken from ahead, else nothing. After a late
+  // answer, the dirty round line or an empty pass.
   assign pass_avail_o = claim_o && !round_need_q && !round_busy_q &&
-      (round_line_q || taken_line_q || taken_poison_q) && !passed_on_q;
+      (round_line_q || void_q || taken_line_q || taken_poison_q) && !passed_on_q;
   assign pass_poison_o = !round_line_q && taken_poison_q;
+  assign pass_void_o = void_q;
 
   `SLH_ASSERT(RoundOnlyForClaim, round_need_q || round_busy_q |-> claim_q)
   `SLH_ASSERT(LingerOnlyAfterWork, linger_q |-> !claim_q && !round_busy_q && !lookup_need_q)
@@ -179,6 +199,7 @@ module slh_tracker_entry_back_inval
   // The claim is never given up while a waiting entry still has to take the
   // line, so the entry behind never reads a line older than the one we hold
   `SLH_ASSERT(PassBeforeHandOver, pass_avail_o && waited_i && !pass_taken_i |=> claim_o)
+  `SLH_ASSERT(VoidOnlyAlone, void_q |-> !round_line_q && !taken_line_q && !taken_poison_q)
   `SLH_COVER(BackInvalTookLine, take_capture_q && !take_poison_i)
   `SLH_COVER(BackInvalPassedRoundLine, pass_taken_i && round_line_q)
   `SLH_COVER(BackInvalPassedTakenLine, pass_taken_i && !round_line_q && taken_line_q)

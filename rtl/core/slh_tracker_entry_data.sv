@@ -23,6 +23,7 @@ module slh_tracker_entry_data
     input logic       capture_i,
     input logic       pass_i,
     input logic       pass_poison_i,
+    input logic       pass_void_i,
     input logic       bi_take_i,
     input logic       bi_open_i,
     input logic       write_back_i,
@@ -111,7 +112,7 @@ module slh_tracker_entry_data
       data_q[BeatWidth*own_index+:BeatWidth] <= own_data;
     end else if (slc_valid_i) begin
       data_q <= (data_q & beat_mask(snoop_beats_q)) | (slc_data_i & ~beat_mask(snoop_beats_q));
-    end else if (pass_i) begin
+    end else if (pass_i && !pass_void_i) begin
       data_q <= (data_q & beat_mask(snoop_beats_q)) | (buf_data_i & ~beat_mask(snoop_beats_q));
     end else if (queue_valid_i) begin
       data_q <= (data_q & beat_mask(snoop_beats_q)) | (queue_data_i & ~beat_mask(snoop_beats_q));
@@ -135,6 +136,9 @@ module slh_tracker_entry_data
       end
       if (pass_i && !pass_poison_i) begin
         base_beats_q <= '1;
+      end
+      if (pass_i && pass_void_i) begin
+        base_beats_q <= '0;
       end
       if (bi_open_i) begin
         bi_beats_q <= '0;
@@ -176,5 +180,6 @@ module slh_tracker_entry_data
   `SLH_ASSERT(PassNotWithOtherSource,
               pass_i |-> !capture_i && !slc_valid_i && !queue_valid_i && !dram_valid_i)
   `SLH_ASSERT(BiTakeNotWithOtherSource, bi_take_i |-> !capture_i && (bi_beat_now == '0))
+  `SLH_ASSERT(EmptyPassWithoutPoison, pass_i && pass_void_i |-> !pass_poison_i)
 
 endmodule
