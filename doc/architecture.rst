@@ -247,6 +247,13 @@ after the claims ahead have ended, as above. What each class passes on:
    * - A read whose DRAM data came back with an error
      - The error. An entry behind that needs the data answers with
        ``ErrData`` without reading again, and a full-line write ends it.
+   * - Any class whose snoop round timed out
+     - The whole line it writes (dirty round data that came in time), else
+       nothing, not even a DRAM error. Its own line can hold beats of the
+       late answer, or a passed line whose only dirty holder answered late.
+       A back-invalidation that writes nothing makes an empty pass instead,
+       and an entry that took a line before it was sent back behind it
+       drops that line and reads for itself.
 
 A pass adds no line storage. The offering entry drives its own buffer, or
 its write line after a merge, onto the bus through one shared multiplexer,

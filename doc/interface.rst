@@ -1112,7 +1112,12 @@ that cluster.
   superseded. It completes normally and writes its line, so a dirty line
   is never lost with a dropped answer (see `Write-back crossing`_).
 
-A back-invalidation that times out is logged as a lost line.
+A back-invalidation that times out is logged as a lost line. It passes its
+line to the request behind it only when that is dirty data that came in
+time, and otherwise that request reads the SLC or DRAM, also when it had
+taken a line from an earlier transaction. A clean to physical storage that
+times out writes only dirty data that came in time, and a dirty SLC line
+that it found stays dirty in the SLC.
 
 A round that times out ends no later than a round answered in time on the
 contract's last cycle, so the late cluster never makes a round longer. What
@@ -2476,12 +2481,15 @@ requests can meet on one address or resource.
        sent its last response beat and received its CompAck. It sees the
        line as the first left it. When the first read, wrote or snooped the
        whole line and kept it, or was passed one itself, it passes that line
-       to the second, which then issues no DRAM read for the line. Otherwise
-       the second reads the SLC or DRAM after every write of the first has
-       been taken. Its own writes of the line land after those of the first.
-       Snoop data of its own round, dirty or clean, wins over a passed line.
-       When the DRAM read of the first failed, the second answers
-       ``ErrData`` if it needs the data, without a DRAM read of its own.
+       to the second, which then issues no DRAM read for the line. A first
+       whose snoop round timed out passes only the whole line that it writes
+       (dirty data that came in time), and nothing when it writes none.
+       Otherwise the second reads the SLC or DRAM after every write of the
+       first has been taken. Its own writes of the line land after those of
+       the first. Snoop data of its own round, dirty or clean, wins over a
+       passed line. When the DRAM read of the first failed and its round was
+       in time, the second answers ``ErrData`` if it needs the data, without
+       a DRAM read of its own.
    * - One cluster, same line
      - Not allowed. A cluster keeps one transaction per line in flight and
        waits for a write-back's response before a new request to the line.

@@ -712,6 +712,8 @@ time out needs a filter hit and only a miss allocates at the access. The
 hold of a timed-out entry therefore has only the paths of ``H``. The entry
 behind looks up only after its release (``LookupAfterHandOver``), which
 waits for the rewrite, so it reads the rewritten filter and looks up once.
+It reads the line itself unless the timed-out entry wrote a whole line,
+because that is the only line a timed-out entry passes on.
 None of this work arises while every contract holds, so the
 whole-transaction bound and the term figures do not depend on it.
 
@@ -945,7 +947,8 @@ adds a read.
   An entry that waits on the line is always the successor, so that entry
   handed over before any later entry of our chain was admitted, and its
   read is outside our latency. An entry that took its line and is then
-  sent back keeps it, unless the back-invalidation passes a newer one.
+  sent back keeps it, unless the back-invalidation passes a newer one or,
+  after a late answer, an empty one.
 
 A read needs a reader behind a dropper, and the readers are the peers that
 drop nothing and ourselves. So a chain needs at most
