@@ -91,12 +91,16 @@ class SnoopPlan:
     (breaking the contract), with a write-back of the line sent first, or
     keeping its state until it answers, as a stalled cluster does. With
     exact set, the response and the first data beat go out at the delay
-    itself, so a delay of 21 puts the last beat on the contract's edge."""
+    itself, so a delay of 21 puts the last beat on the contract's edge.
+    With data_delay set, the answer is placed: the response goes out
+    exactly delay cycles after the snoop and the first data beat exactly
+    data_delay cycles after it, and other answers move around them."""
     delay: int
     late: bool = False
     write_back_first: bool = False
     hold_state: bool = False
     exact: bool = False
+    data_delay: int = None
 
 
 @dataclass
@@ -412,15 +416,19 @@ class ClusterAgent:
 
         earliest = cycle + plan.delay
         answer = snoop.answer
+        placed = plan.data_delay is not None
         self.response_items.append(ResponseItem(
-            RspKind.SNOOP, snoop_id, earliest, deadline, state=answer.state,
+            RspKind.SNOOP, snoop_id, earliest, earliest if placed else deadline, state=answer.state,
             data=answer.data is not None, pass_dirty=answer.pass_dirty, snoop=snoop))
         if answer.data is not None:
-            start = earliest if plan.exact else max(cycle + 1, earliest + self.rng.randint(-1, 1))
-            if not plan.exact:
-                start = self.clear_of_fixed(start, cycle)
-            self.transfers.append(Transfer(DatKind.SNOOP, snoop_id, answer.data, start, deadline - 3,
-                                           snoop=snoop))
+            if placed:
+                start = cycle + plan.data_delay
+            elif plan.exact:
+                start = earliest
+            else:
+                start = self.clear_of_fixed(max(cycle + 1, earliest + self.rng.randint(-1, 1)), cycle)
+            self.transfers.append(Transfer(DatKind.SNOOP, snoop_id, answer.data, start,
+                                           start if placed else deadline - 3, snoop=snoop))
 
     def move_answer(self, snoop, at, window=8):
         """Move a held snoop answer and its data to start in cycle at."""
