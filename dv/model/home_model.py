@@ -591,8 +591,14 @@ class HomeModel:
             self.filter.remove(line)
 
     def clean_physical(self, cluster, line, region, outcome):
-        """As clean_shared, then the SLC line goes to DRAM, once."""
+        """As clean_shared, then the SLC line goes to DRAM, once. After a
+        timeout nothing goes to DRAM and a dirty SLC line stays dirty."""
         self.clean_shared(cluster, line, region, outcome)
+
+        # The round has one target, so a late round brings no dirty data
+        if outcome.timed_out:
+            return
+
         entry = self.slc.lookup(line)
         if entry is not None and entry[2]:
             self.write_dram(line, entry[1])
