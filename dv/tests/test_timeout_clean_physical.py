@@ -129,7 +129,7 @@ class Trial:
         # The owner answered late, so it has lost the line and the filter
         # still names it owner
         reads = env.dram.reads_by_line.get(line, 0)
-        txn, read = await cluster_step(env, READER, Req.READ_SHARED, line)
+        _, read = await cluster_step(env, READER, Req.READ_SHARED, line)
         expect_equal(env, f"{self.what}: model read", (read.data, read.dram_read), (self.v1, False))
         expect_equal(env, f"{self.what}: the read went to DRAM", env.dram.reads_by_line.get(line, 0) != reads,
                      read.dram_read)
