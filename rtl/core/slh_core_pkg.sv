@@ -118,8 +118,9 @@ package slh_core_pkg;
 
     // SLC. slc_way is the hit way or the fill way. The entry reads or writes
     // that way, and keeps it pinned, when slc_pin is set. The way is already
-    // marked dirty when the entry will write it, even if the data depends on
-    // a snoop, and a fill that gets no data must be dropped with SlcDrop.
+    // marked dirty when its line can differ from DRAM, even if the data
+    // depends on a snoop, as for a read fill whose round snoops the owner.
+    // A fill that gets no data must be dropped with SlcDrop.
     // Clean to physical storage leaves its way clean, so the entry copies the
     // line to memory when slc_dirty was set or dirty snoop data came in.
     logic       slc_hit;

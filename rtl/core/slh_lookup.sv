@@ -405,10 +405,15 @@ module slh_lookup
 
   logic      named_drop;
   logic      named_dirty;
+  logic      owner_snooped;
 
   assign named_drop = (stage2_req_q.kind == LookupSlcDrop) ||
       ((stage2_req_q.kind == LookupFilterRewrite) && stage2_req_q.rewrite_drop);
   assign named_dirty = (stage2_req_q.kind == LookupFilterRewrite) && stage2_req_q.rewrite_dirty;
+
+  // A read whose round snoops the owner fills with the owner's line, which
+  // DRAM may lack, so that fill is allocated dirty
+  assign owner_snooped = filter_hit && hit_owner_valid && decision.snoop_targets[hit_owner];
 
   always_comb begin
     slc_plan = SlcPlanNone;
@@ -468,7 +473,7 @@ module slh_lookup
 
     if (slc_fill) begin
       slc_new.ways[slc_way].valid = 1'b1;
-      slc_new.ways[slc_way].dirty = slc_plan != SlcPlanRead;
+      slc_new.ways[slc_way].dirty = (slc_plan != SlcPlanRead) || owner_snooped;
       slc_new.ways[slc_way].line  = line;
       if (slc_victim) begin
         slc_new.next_victim = slc_way + 1'b1;
@@ -600,6 +605,13 @@ module slh_lookup
   assign slc_named_line         = slc_set.ways[slc_way].line == line;
   assign rsp_named_way          = (rsp_o.kind == LookupSlcDrop) || (rsp_o.kind == LookupSlcClean);
 
+  // Read fills, and whether their round snoops the owner
+  logic check_read_fill;
+  logic rsp_owner_snooped;
+
+  assign check_read_fill   = check_fill && !retry && (slc_plan == SlcPlanRead);
+  assign rsp_owner_snooped = rsp_d.filter_owner_valid && rsp_d.snoop_targets[rsp_d.filter_owner];
+
   // SLC ways holding the filter victim line, by a plain compare of whole lines
   logic          check_back_inval;
   slc_way_mask_t victim_held;
@@ -626,6 +638,9 @@ module slh_lookup
   `SLH_ASSERT(slc_fill_in_region, check_fill |-> stage2_req_q.way_mask[slc_way])
   `SLH_ASSERT(slc_fill_allowed, check_fill |-> slc_allowed[slc_way])
   `SLH_ASSERT(slc_locked_not_best_effort_victim, check_best_effort_fill |-> !locked_ways_i[slc_way])
+  `SLH_ASSERT(read_fill_dirty_when_owner_snooped,
+              check_read_fill |-> slc_new.ways[slc_way].dirty == rsp_owner_snooped)
+  `SLH_COVER(read_fill_dirty, check_read_fill && slc_new.ways[slc_way].dirty)
   `SLH_ASSERT(slc_fill_spares_filter_victim, (check_fill && back_inval) |-> !victim_held[slc_way])
   `SLH_ASSERT(filter_victim_slc_way_found, check_back_inval |-> victim_held == victim_way_named)
   `SLH_ASSERT(slc_cleaned_way_holds_line,

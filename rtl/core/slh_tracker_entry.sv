@@ -936,6 +936,21 @@ module slh_tracker_entry
   `SLH_ASSERT(NoReadWithPass, (want_slc_read || mem_rd_valid_o) |-> !pass_have_q && !pass_capture_q)
   // A passed line is used only when the own round brought no data
   `SLH_ASSERT(RoundDataReplacesPass, settle && pass_have_q && snoop_line |-> snoop_whole)
+
+  // Only the owner answers with data, so snoop data reaches a read's fill only
+  // from a round that snooped the owner, whose lookup allocated the fill dirty
+`ifdef SLH_ASSERTS_ON
+  logic read_fill_snoop_beat;
+  logic owner_in_round;
+
+  assign read_fill_snoop_beat = (snoop_beat_now != '0) && result_q.slc_fill && is_read(
+      op_q, result_q.requester_lost
+  );
+  assign owner_in_round = result_q.filter_owner_valid
+      && result_q.snoop_targets[result_q.filter_owner];
+`endif
+
+  `SLH_ASSERT(ReadFillDataFromOwner, read_fill_snoop_beat |-> owner_in_round)
   `SLH_ASSERT(PassOnlyBeforeRelease, pass_req |-> !released_i)
   `SLH_ASSERT(OneBufferRequest, !(pass_req && bi_take_req) && !(bi_take_req && buf_need_q))
   `SLH_ASSERT(BiPassTakenWhenOffered, bi_pass_taken_i |-> bi_pass_avail_o)

@@ -180,6 +180,9 @@ class LookupModel:
             d["plan"] = PLAN_CLEAN
         elif op == "SlcCleanInval":
             d["plan"] = PLAN_INVALIDATE
+        # A read fill is dirty when the round snoops the owner, whose line
+        # DRAM may lack (interface, Request classes)
+        d["owner_snooped"] = bool(d["targets"] & owner_mask)
         return d
 
     def lookup(self, request, accept, pins, waiting_lines, locked):
@@ -292,7 +295,8 @@ class LookupModel:
             if tags[way].valid:
                 victim = (tags[way].line, tags[way].dirty)
                 self.slc_next[sset] = (way + 1) % WAYS
-            tags[way] = SlcTag(valid=True, dirty=plan != PLAN_READ, line=line)
+            tags[way] = SlcTag(valid=True, dirty=plan != PLAN_READ or d["owner_snooped"],
+                               line=line)
 
         rsp.update(slc_hit=slc_hit, slc_dirty=hit_dirty, slc_fill=fill,
                    slc_way=way, slc_pin=pin, slc_victim=victim, dram_read=dram)
