@@ -608,13 +608,17 @@ ReadUnique.
    tracker finds no other entry on L, so the entry is released two cycles
    after admission.
 3. The lookup finds L in the filter with cluster 2 present and owner. It
-   misses in the SLC. It writes the filter entry as cluster 1 only, owner
-   cluster 1, and starts a DRAM read at once in case no snoop data comes.
+   misses in the SLC and takes a fill way, which it marks dirty because the
+   round snoops the owner. It writes the filter entry as cluster 1 only,
+   owner cluster 1, and starts a DRAM read at once in case no snoop data
+   comes.
 4. The snoop engine sends SnpUnique to cluster 2, which answers "I, data,
    dirty" with four beats.
 5. The snoop data wins over the DRAM data, which is dropped when it
-   arrives. Cluster 1 receives four beats with state UD. The SLC is not
-   written, because the dirty data has moved to cluster 1.
+   arrives. Cluster 1 receives four beats with state UD, and the same line
+   is written into the fill way. The way stays dirty, because DRAM does not
+   hold that line, and a later SLC clean writes it to DRAM even after a
+   MakeInvalid has dropped cluster 1's copy.
 6. Cluster 1 sends CompAck, and the next transaction on L may start.
 
 If cluster 2 had missed the snoop contract, cluster 1 would get an error

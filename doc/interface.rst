@@ -977,12 +977,14 @@ snoop answers except where the table says so.
      - Filter after
    * - ReadShared
      - SnpShared to the owner
-     - Owner, else SLC, else DRAM
+     - Owner, else SLC, else DRAM. An SLC miss fills a way with the
+       returned line, dirty when the owner was snooped.
      - UC if no other cluster is present, else SC
      - Requester added. Owner kept, or the requester when it gets UC.
    * - ReadUnique
      - SnpUnique to others
-     - Owner, else SLC, else DRAM
+     - Owner, else SLC, else DRAM. An SLC miss fills a way with the
+       returned line, dirty when the owner was snooped.
      - UD if dirty data was passed, else UC
      - Requester only, as owner
    * - CleanUnique, requester present
@@ -1292,7 +1294,8 @@ Each piece takes the attribute of its burst and the region of its own line.
      - Filter after
    * - Snoopable read
      - SnpShared to the owner
-     - Owner, else SLC, else DRAM
+     - Owner, else SLC, else DRAM. An SLC miss fills a way with the
+       returned line, dirty when the owner was snooped.
      - Unchanged
    * - Snoopable full-line write
      - SnpCleanInvalid to all present clusters
