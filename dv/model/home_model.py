@@ -61,6 +61,7 @@ class Outcome:
     persisted: bool = False
     kept: set = field(default_factory=set)
     dram_read: bool = False
+    slc_fill: bool = False
     region: int = None
 
     @property
@@ -222,13 +223,20 @@ class HomeModel:
         entry = self.slc.lookup(line)
         return entry[1] if entry else self.dram_line(line)
 
-    def read_poc(self, line, region, outcome):
+    def read_poc(self, line, region, outcome, snoop_data=None, owner_snooped=False):
+        """The line a read returns: the owner's snoop data, else the SLC,
+        else DRAM. A read that misses the SLC fills a way with that line,
+        dirty when its round snooped the line's owner, whose data DRAM may
+        lack."""
         entry = self.slc.lookup(line)
         if entry:
-            return entry[1]
-        outcome.dram_read = True
-        data = self.dram_line(line)
-        allocated, victim = self.slc.fill(line, data, False, region, self.locked_ways)
+            return entry[1] if snoop_data is None else snoop_data
+        data = snoop_data
+        if data is None:
+            outcome.dram_read = True
+            data = self.dram_line(line)
+        allocated, victim = self.slc.fill(line, data, owner_snooped, region, self.locked_ways)
+        outcome.slc_fill = allocated
         self.retire_victim(victim)
         return data
 
@@ -419,7 +427,7 @@ class HomeModel:
         outcome.data = None
         self.set_copy(cluster, line, *held)
         entry = self.slc.lookup(line)
-        if entry is not None and not entry[2]:
+        if entry is not None and outcome.slc_fill:
             ways = self.slc.ways[self.slc.set_of(line)]
             ways[ways.index(entry)] = None
             del self.slc.index[line]
@@ -432,13 +440,13 @@ class HomeModel:
             return
         entry = self.filter_entry(line, outcome)
         before = (set(entry.presence), entry.owner)
-        if entry.owner is not None and entry.owner != cluster:
+        owner_snooped = entry.owner is not None and entry.owner != cluster
+        if owner_snooped:
             answer = self.round_snoop(entry.owner, line, Snp.SHARED, outcome)
             outcome.data = answer.data
         if self.finish_timeout(cluster, line, entry, before, outcome):
             return
-        if outcome.data is None:
-            outcome.data = self.read_poc(line, region, outcome)
+        outcome.data = self.read_poc(line, region, outcome, outcome.data, owner_snooped)
         others = entry.presence - {cluster}
         outcome.state = State.SC if others else State.UC
         entry.presence.add(cluster)
@@ -484,6 +492,7 @@ class HomeModel:
             return
         entry = self.filter_entry(line, outcome)
         before = (set(entry.presence), entry.owner)
+        owner_snooped = entry.owner is not None and entry.owner != cluster
         dirty = False
         for other in sorted(entry.presence - {cluster}):
             answer = self.round_snoop(other, line, Snp.UNIQUE, outcome)
@@ -495,8 +504,7 @@ class HomeModel:
                 self.write_poc(line, outcome.data, region)
             self.finish_timeout(cluster, line, entry, before, outcome)
             return
-        if outcome.data is None:
-            outcome.data = self.read_poc(line, region, outcome)
+        outcome.data = self.read_poc(line, region, outcome, outcome.data, owner_snooped)
         outcome.state = State.UD if dirty else State.UC
         entry.presence = {cluster}
         entry.owner = cluster
@@ -639,14 +647,15 @@ class HomeModel:
         if resp != AxiResp.OKAY:
             outcome.err = Err.DECODE if resp == AxiResp.DECERR else Err.NON_DATA
             return resp, outcome
+        owner_snooped = False
         if snoopable and region.shareable:
             entry = self.filter.entry(line)
             if entry is not None and entry.owner is not None:
+                owner_snooped = True
                 answer = self.snoop(entry.owner, line, Snp.SHARED)
                 outcome.snoops[entry.owner] = Snp.SHARED
                 outcome.data = answer.data
-        if outcome.data is None:
-            outcome.data = self.read_poc(line, region, outcome)
+        outcome.data = self.read_poc(line, region, outcome, outcome.data, owner_snooped)
         if dram_error and outcome.dram_read:
             self.fail_dram_read(None, line, (State.I, None), outcome)
             resp = AxiResp.SLVERR
