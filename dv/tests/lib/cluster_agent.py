@@ -403,6 +403,7 @@ class ClusterAgent:
 
         write_pending = line in self.writes_pending
         snoop.answer = self.cache.snoop(line, opcode, write_pending)
+        self.env.snoop_answered(self.index, snoop)
         self.env.state_changed(self.index, line)
         if write_pending:
             pending = self.writes_pending[line]
@@ -766,6 +767,7 @@ class ClusterAgent:
         are those at the answer."""
         snoop = item.snoop
         snoop.answer = self.cache.snoop(snoop.line, snoop.opcode, snoop.line in self.writes_pending)
+        self.env.snoop_answered(self.index, snoop)
         self.env.state_changed(self.index, snoop.line)
         answer = snoop.answer
         self.pins.write("rsp_state", int(answer.state))

@@ -8,7 +8,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 from cocotbext.axi import AxiBus, AxiMaster
 
-from model.encodings import LINE_BYTES, NUM_CLUSTERS, NUM_IO_PORTS, Req, Snp, initial_line, line_of
+from model.encodings import LINE_BYTES, NUM_CLUSTERS, NUM_IO_PORTS, Req, Snp, State, initial_line, line_of
 from model.home_model import HomeModel
 from model.scoreboard import Scoreboard, check_line_states
 
@@ -119,6 +119,10 @@ class Env:
         self.tracked_vector = 0
         self.watch_written = None
         self.snoop_listeners = []
+        self.answer_listeners = []
+        # Clean copies that a dropped dirty copy left behind, per line and
+        # cluster, which keep their old data until the cluster drops them
+        self.stale = {}
         self.response_listeners = []
         self.request_listeners = []
         self.snoops = []
@@ -276,8 +280,14 @@ class Env:
         states = [agent.cache.state(line) for agent in self.clusters]
         datas = [agent.cache.data(line) for agent in self.clusters]
         current = None if line in self.unchecked else self.scoreboard.current(line)
+        if not isinstance(current, bytes):
+            current = None
+        stale = self.stale.get(line, {})
+        for index in list(stale):
+            if states[index] == State.I or datas[index] != stale[index]:
+                del stale[index]
         if self.check_states and line not in self.lost:
-            message = check_line_states(line, states, datas, current)
+            message = check_line_states(line, states, datas, current, exempt=stale)
             if message:
                 self.fail(message)
         slot = self.watch.get(line)
@@ -339,6 +349,11 @@ class Env:
                   f"in {snoop.state_before.name}")
         self.snoops.append((cluster, snoop))
         for listener in self.snoop_listeners:
+            listener(cluster, snoop)
+
+    def snoop_answered(self, cluster, snoop):
+        """The cluster has taken the snoop into its state and chosen its answer."""
+        for listener in self.answer_listeners:
             listener(cluster, snoop)
 
     def request_sent(self, cluster, txn):
