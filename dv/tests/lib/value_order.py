@@ -1,0 +1,435 @@
+"""Random traffic that can legitimately drop dirty lines, and the bookkeeping of what the home holds."""
+
+import random
+from collections import Counter
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from model.encodings import (
+    LINE_BYTES, VALID_DATA_STATES, WRITE_REQUESTS, AxiResp, Err, Req, Snp, State, address_of, tagged_line,
+)
+from model.maint_model import BY_ADDRESS, MaintOp
+
+from .cluster_agent import SNOOP_CONTRACT, SnoopPlan
+from .maint import DONE, ERROR, Maintenance, by_address, region_walk, way_walk
+from .traffic import ClusterTraffic
+
+# A late answer comes well after t + SNOOP_TIMEOUT + 3, so it always times out
+LATE_SNOOP = (SNOOP_CONTRACT + 8, SNOOP_CONTRACT + 60)
+
+DROPPING = "dropping"
+CLEANING = "cleaning"
+
+# Requests whose own round sends SnpCleanInvalid, and keeps or drops the
+# dirty data it gets
+ROUND_KIND = {
+    Req.MAKE_INVALID: DROPPING,
+    Req.CLEAN_UNIQUE: CLEANING,
+    Req.MAKE_UNIQUE: CLEANING,
+    Req.CLEAN_SHARED: CLEANING,
+    Req.CLEAN_OUTER: CLEANING,
+    Req.CLEAN_PHYSICAL: CLEANING,
+    Req.CLEAN_INVALID: CLEANING,
+}
+
+ALLOCATING = (Req.READ_SHARED, Req.READ_UNIQUE, Req.MAKE_UNIQUE)
+STORING = (Req.READ_UNIQUE, Req.CLEAN_UNIQUE, Req.MAKE_UNIQUE)
+
+# Every request class from the states that may send it. The clean
+# operations go from I or SC, CleanInvalid and MakeInvalid from I only.
+EVERY_CLASS = {
+    State.I: [(Req.READ_SHARED, 30), (Req.READ_UNIQUE, 24), (Req.MAKE_UNIQUE, 10), (Req.CLEAN_SHARED, 5),
+              (Req.CLEAN_OUTER, 3), (Req.CLEAN_PHYSICAL, 4), (Req.CLEAN_INVALID, 6), (Req.MAKE_INVALID, 10)],
+    State.SC: [(Req.CLEAN_UNIQUE, 30), (Req.READ_UNIQUE, 10), (Req.EVICT, 15), ("drop", 15),
+               (Req.CLEAN_SHARED, 5), (Req.CLEAN_OUTER, 3), (Req.CLEAN_PHYSICAL, 4)],
+    State.SD: [(Req.CLEAN_UNIQUE, 40), (Req.WRITE_BACK_FULL, 30), (Req.WRITE_CLEAN_FULL, 30)],
+    State.UC: [("store", 40), (Req.EVICT, 30), ("drop", 30)],
+    State.UD: [("store", 45), (Req.WRITE_BACK_FULL, 30), (Req.WRITE_CLEAN_FULL, 25)],
+    State.UCE: [("store", 100)],
+}
+
+
+class LineGate:
+    """A MakeInvalid or an engine invalidate drops the dirty data of its
+    round. Its window on a line never overlaps another transaction whose
+    round sends SnpCleanInvalid there, so a dirty answer to SnpCleanInvalid
+    in the window belongs to it."""
+
+    def __init__(self):
+        self.held = {DROPPING: Counter(), CLEANING: Counter()}
+
+    def free(self, kind, lines):
+        if kind == DROPPING:
+            return all(not self.held[DROPPING][line] and not self.held[CLEANING][line] for line in lines)
+        return all(not self.held[DROPPING][line] for line in lines)
+
+    def take(self, kind, lines):
+        for line in lines:
+            self.held[kind][line] += 1
+
+    def release(self, kind, lines):
+        for line in lines:
+            self.held[kind][line] -= 1
+
+
+class HomeValues:
+    """Follows every snoop answer, write-back and MakeInvalid, and tells the
+    scoreboard which versions reach the home, which the home must keep, and
+    where a dirty copy is dropped: a late answer (the home drops it and the
+    late cluster has lost the line) or the round of an invalidate."""
+
+    def __init__(self, env):
+        self.env = env
+        self.gate = LineGate()
+        self.windows = {}
+        self.caught = {}
+        self.invalidating = Counter()
+        self.crossed = set()
+        self.drops = Counter()
+        env.answer_listeners.append(self.answered)
+        env.request_listeners.append(self.sent)
+        env.response_listeners.append(self.responded)
+
+    def sent(self, cluster, txn):
+        scoreboard = self.env.scoreboard
+        if txn.opcode in WRITE_REQUESTS:
+            scoreboard.receive(txn.line, txn.data, False, f"{txn.opcode.name} of cluster {cluster}")
+        elif txn.opcode == Req.MAKE_INVALID:
+            self.windows[txn.line] = txn
+            self.caught[txn.line] = []
+
+    def responded(self, cluster, txn):
+        scoreboard = self.env.scoreboard
+        line = txn.line
+        if txn.opcode in WRITE_REQUESTS and txn.err == Err.OKAY and id(txn) not in self.crossed:
+            scoreboard.receive(line, txn.data, True, f"{txn.opcode.name} of cluster {cluster}")
+        self.crossed.discard(id(txn))
+        if txn.opcode == Req.MAKE_INVALID and self.windows.get(line) is txn:
+            del self.windows[line]
+            caught = self.caught.pop(line)
+            if not caught:
+                return
+            # A round that timed out writes the dirty data that came in time
+            if txn.err == Err.OKAY:
+                self.drop(line, f"the MakeInvalid of cluster {cluster}", None, "MakeInvalid")
+            else:
+                for data in caught:
+                    scoreboard.receive(line, data, True, f"dirty data kept by a MakeInvalid that timed out")
+
+    def answered(self, cluster, snoop):
+        """Late answers are always late on purpose, and every other answer of
+        the testbench is in time."""
+        agent = self.env.clusters[cluster]
+        line = snoop.line
+        answer = snoop.answer
+        data, dirty = answer.data, answer.pass_dirty
+        write = agent.writes_pending.get(line)
+        what = f"{Snp(snoop.opcode).name} answer of cluster {cluster}"
+        if data is None and write is not None:
+            # The port answers for the write-back it holds
+            if snoop.late_on_purpose:
+                return
+            data = write.data
+            if snoop.opcode != Snp.SHARED:
+                dirty = True
+                self.crossed.add(id(write))
+        if data is None:
+            return
+        if snoop.late_on_purpose:
+            if dirty:
+                self.drop(line, f"the late {what}", cluster, "late answer")
+            return
+        own_round = not snoop.snoop_id & 1
+        if dirty and snoop.opcode == Snp.CLEAN_INVALID and own_round:
+            if line in self.windows:
+                self.caught[line].append(data)
+                return
+            if self.invalidating[line]:
+                self.drop(line, f"an engine invalidate ({what})", None, "engine invalidate")
+                return
+        kept = dirty and snoop.opcode == Snp.CLEAN_INVALID
+        self.env.scoreboard.receive(line, data, kept, what)
+
+    def drop(self, line, cause, late, kind):
+        """Clean copies elsewhere keep the dropped value. A round that
+        invalidates takes them soon, a late clean leaves them."""
+        env = self.env
+        env.scoreboard.drop(line, cause)
+        self.drops[kind] += 1
+        for agent in env.clusters:
+            if agent.index != late and agent.cache.state(line) in VALID_DATA_STATES:
+                env.stale.setdefault(line, {})[agent.index] = agent.cache.data(line)
+        env.note(f"dirty copy of {line:#x} dropped by {cause}")
+
+
+class Stall:
+    """Snoop plan of a cluster that breaks the contract. A share of the
+    snoops of its own rounds is answered late, from the state it holds at
+    the answer, and a later snoop of a line with an answer still owed waits
+    behind it, as in a stalled cluster. Back-invalidations are answered in
+    time, because one that times out leaves a copy the filter no longer
+    knows."""
+
+    def __init__(self, env, agent, share, seed):
+        self.env = env
+        self.agent = agent
+        self.share = share
+        self.rng = random.Random(seed)
+        self.due = {}
+        self.late = 0
+
+    def owes(self, line):
+        return any(item.deferred and item.snoop.line == line for item in self.agent.response_items)
+
+    def __call__(self, agent, snoop):
+        if snoop.snoop_id & 1:
+            return None
+        low, high = LATE_SNOOP
+        if self.owes(snoop.line):
+            at = max(snoop.cycle + low, self.due[snoop.line] + 2)
+        elif self.rng.random() < self.share:
+            at = snoop.cycle + self.rng.randint(low, high)
+        else:
+            return None
+        self.due[snoop.line] = at
+        self.late += 1
+        return SnoopPlan(delay=at - snoop.cycle, late=True, hold_state=True)
+
+    def start(self):
+        self.agent.snoop_hooks = [self]
+
+    async def stop(self, limit=1000):
+        """Stop breaking the contract once every owed answer is out, which
+        also ends every quarantine."""
+        env = self.env
+        await env.wait_until(lambda: not any(item.deferred for item in self.agent.response_items), limit,
+                             "the late answers")
+        self.agent.snoop_hooks = []
+
+
+class OrderTraffic(ClusterTraffic):
+    """A cluster sending every request class. A cluster with a late answer
+    owed on a line sends no request for it until the answer is out."""
+
+    def __init__(self, env, cluster, lines, values, seed, stall=None, **options):
+        super().__init__(env, cluster, lines, seed, choices=EVERY_CLASS, **options)
+        self.values = values
+        self.stall = stall
+        self.sent = Counter()
+
+    def stalled(self, line):
+        return self.stall is not None and self.stall.owes(line)
+
+    async def step(self, line):
+        agent, gate = self.agent, self.values.gate
+        state = agent.state(line)
+        choice = self.choose(state)
+        if choice == "store":
+            agent.store(line, self.value(line))
+            return
+        if choice == "drop":
+            agent.silent_evict(line)
+            return
+        if self.stalled(line):
+            return
+        if choice == Req.MAKE_UNIQUE and line in self.env.scoreboard.pending:
+            choice = Req.READ_UNIQUE
+        kind = ROUND_KIND.get(choice)
+        if kind is not None and not gate.free(kind, [line]):
+            return
+        if kind is not None:
+            gate.take(kind, [line])
+        try:
+            if state == State.I and choice in ALLOCATING:
+                resets = self.env.reset_count
+                stalled = {other for other in self.lines if self.stalled(other)}
+                victim = agent.make_room(line, exclude=self.claimed | stalled)
+                if victim is not None:
+                    self.requests += 1
+                    await victim.finished.wait()
+                if self.env.reset_count != resets:
+                    return
+            store = self.value(line) if choice in STORING else None
+            self.requests += 1
+            self.sent[choice] += 1
+            txn = agent.request(choice, line, store=store)
+            await txn.finished.wait()
+        finally:
+            if kind is not None:
+                gate.release(kind, [line])
+
+
+class OrderIo:
+    """One AXI port on the clusters' lines and on lines only the AXI ports
+    use. On the clusters' lines it reads snoopable and non-snoopable and
+    writes snoopable only, because a non-snoopable write would leave cluster
+    copies behind. A non-snoopable read of a cluster line sees the home's
+    copy and is checked against what the home holds."""
+
+    def __init__(self, env, port, cluster_lines, io_lines, values, seed, workers=3):
+        self.env = env
+        self.port = env.ports[port]
+        self.index = port
+        self.cluster_lines = set(cluster_lines)
+        self.lines = list(cluster_lines) + list(io_lines)
+        self.values = values
+        self.rng = random.Random(seed)
+        self.workers = workers
+        self.sequence = 0
+        self.busy = set()
+        self.stopped = False
+        self.errors_allowed = False
+        self.done = Counter()
+
+    async def run(self, until):
+        tasks = [cocotb.start_soon(self.worker(until)) for _ in range(self.workers)]
+        for task in tasks:
+            await task
+
+    def may_write(self, line):
+        env = self.env
+        if line in env.scoreboard.pending:
+            return False
+        if line not in self.cluster_lines:
+            return True
+        if not self.values.gate.free(CLEANING, [line]):
+            return False
+        return not any(agent.busy.get(line) is not None and agent.busy[line].opcode == Req.MAKE_UNIQUE
+                       for agent in env.clusters)
+
+    async def worker(self, until):
+        env, rng = self.env, self.rng
+        while env.cycle < until and not self.stopped:
+            free = [line for line in self.lines if line not in self.busy]
+            line = rng.choice(free)
+            shared = line in self.cluster_lines
+            kind = rng.choices(("read", "home", "write"), (40, 30, 30))[0]
+            snoop = shared and kind != "home" or not shared and rng.random() < 0.5
+            if kind == "write" and not self.may_write(line):
+                await ClockCycles(env.clock, 1)
+                continue
+            offset, length = 0, LINE_BYTES
+            if rng.random() < 0.4:
+                offset = rng.randrange(0, LINE_BYTES)
+                length = rng.randint(1, LINE_BYTES - offset)
+            self.busy.add(line)
+            if kind == "write":
+                await self.write(line, offset, length, snoop, shared)
+            elif kind == "home" and shared:
+                await self.home_read(line, offset, length)
+            else:
+                await self.read(line, offset, length, snoop)
+            self.busy.discard(line)
+            self.done[(kind, snoop)] += 1
+            await ClockCycles(env.clock, rng.randint(0, 8))
+
+    def check_response(self, what, resp, snoop, data=None):
+        """Only a snoopable access can time out, and it then writes nothing
+        or reads zeros."""
+        if resp == AxiResp.OKAY:
+            return
+        if resp == AxiResp.SLVERR and snoop and self.errors_allowed:
+            if data is not None and any(data):
+                self.env.fail(f"{self.port.name} {what} answered SLVERR with data {data[:16].hex()}..")
+            return
+        self.env.fail(f"{self.port.name} {what} answered {resp}")
+
+    async def write(self, line, offset, length, snoop, shared):
+        self.sequence += 1
+        data = tagged_line(0x40 + self.index, self.sequence, line)[offset:offset + length]
+        if shared:
+            self.values.gate.take(CLEANING, [line])
+        try:
+            result = await self.port.write(address_of(line) + offset, data, snoop=snoop)
+        finally:
+            if shared:
+                self.values.gate.release(CLEANING, [line])
+        self.check_response(f"write of {line:#x}", int(result.resp), snoop)
+
+    async def read(self, line, offset, length, snoop):
+        result = await self.port.read(address_of(line) + offset, length, snoop=snoop)
+        self.check_response(f"read of {line:#x}", int(result.resp), snoop, bytes(result.data))
+
+    async def home_read(self, line, offset, length):
+        await read_home(self.env, self.index, line, offset, length)
+
+
+async def read_home(env, port, line, offset=0, length=LINE_BYTES):
+    """A non-snoopable read, checked against the home's copy."""
+    floor = env.scoreboard.home_floor(line)
+    result = await env.ports[port].read(address_of(line) + offset, length, snoop=False, check=False)
+    if int(result.resp) != AxiResp.OKAY:
+        env.fail(f"io{port} non-snoopable read of {line:#x} answered {int(result.resp)}")
+    env.scoreboard.home_read(f"io{port} non-snoopable", line, offset, result.data, floor)
+
+
+class EngineCommands:
+    """Engine commands at random times: line-range cleans and invalidates
+    over rows of consecutive lines, and SLC walks by region and by ways.
+    An invalidate runs only while every cluster keeps its snoop contract,
+    because the engine does not tell which of its lines timed out, and
+    that decides whether the dirty data is dropped."""
+
+    def __init__(self, env, values, rows, region, seed, gap=(0, 300)):
+        self.env = env
+        self.values = values
+        self.rows = rows
+        self.region = region
+        self.rng = random.Random(seed)
+        self.gap = gap
+        self.maint = Maintenance(env)
+        self.armed = False
+        self.done = Counter()
+        self.errors = 0
+
+    def choose(self, invalidate):
+        rng = self.rng
+        ops = list(MaintOp) if invalidate else [op for op in MaintOp if op != MaintOp.INVALIDATE]
+        op = rng.choice(ops + list(BY_ADDRESS))
+        if op in BY_ADDRESS:
+            row = rng.choice(self.rows)
+            first = rng.randrange(len(row))
+            last = rng.randrange(first, len(row))
+            return by_address(op, row[first], row[last]), row[first:last + 1]
+        if op in (MaintOp.SLC_CLEAN_REGION, MaintOp.SLC_CLEAN_INVALID_REGION):
+            return region_walk(op, self.region), []
+        return way_walk(op, rng.randrange(1, 256)), []
+
+    async def run(self, until, invalidate, errors_allowed):
+        env, maint, gate = self.env, self.maint, self.values.gate
+        if not self.armed:
+            await maint.enable_done_irq()
+            self.armed = True
+        while env.cycle < until:
+            command, lines = self.choose(invalidate)
+            kind = None
+            if command.op in BY_ADDRESS:
+                kind = DROPPING if command.op == MaintOp.INVALIDATE else CLEANING
+                if not gate.free(kind, lines):
+                    await env.cycles(8)
+                    continue
+                gate.take(kind, lines)
+            if command.op == MaintOp.INVALIDATE:
+                for line in lines:
+                    self.values.invalidating[line] += 1
+            try:
+                await maint.start(command)
+                await maint.wait_done(limit=40_000)
+            finally:
+                if kind is not None:
+                    gate.release(kind, lines)
+                if command.op == MaintOp.INVALIDATE:
+                    for line in lines:
+                        self.values.invalidating[line] -= 1
+            status = await maint.status()
+            count, errors, _, _ = await maint.counters()
+            what = command.describe()
+            if command.op in BY_ADDRESS and count != len(lines):
+                env.fail(f"{what} ran {count} line operations, expected {len(lines)}")
+            if status not in ((DONE, DONE | ERROR) if errors_allowed else (DONE,)) or \
+                    bool(errors) != bool(status & ERROR) or (errors and command.op not in BY_ADDRESS):
+                env.fail(f"{what} ended with status {status:#x} and {errors} failed line operations")
+            self.errors += errors
+            self.done[MaintOp(command.op).name] += 1
+            await env.cycles(self.rng.randint(*self.gap))
