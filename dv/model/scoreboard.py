@@ -40,7 +40,12 @@ class Scoreboard:
     its address to its response, and takes its place in the order the first
     time a read shows its bytes, or at its response. That is exact as long as
     no one gains a line without reading it (MakeUnique) while an IO write to
-    it is in flight, and at most one IO write per line is in flight."""
+    it is in flight, and at most one IO write per line is in flight.
+
+    The scoreboard also keeps the versions that reached the home (received)
+    and the newest one the home must still hold (floor). A non-snoopable
+    read sees the home's copy or a line passed along the chain, and a
+    dropped dirty copy leaves the line with the home's copy as its value."""
 
     def __init__(self, initial):
         self.initial = initial
@@ -182,24 +187,34 @@ class Scoreboard:
         return self.floor[line]
 
     def home_read(self, observer, line, offset, data, floor):
-        """A non-snoopable read returns the home's copy, which never goes
-        back: a received version no older than the floor when the read
-        started. What it shows becomes the floor."""
+        """A non-snoopable read returns the home's copy, or the line that the
+        transaction ahead of it on the chain passed on: a received version no
+        older than the floor when the read started."""
         self.reads += 1
         data = bytes(data)
-        self.settle(line, offset, data)
+        matches = self.home_matches(line, offset, data, floor)
+        if not matches:
+            # An older version that shows the same bytes wins over an IO write
+            # in flight, because the home's copy can be older than the newest
+            self.settle(line, offset, data)
+            matches = self.home_matches(line, offset, data, floor)
         versions = self.versions(line)
         end = offset + len(data)
-        held = sorted(index for index in self.received[line] if index >= floor)
-        matches = [index for index in held
-                   if isinstance(versions[index], bytes) and versions[index][offset:end] == data]
         if not matches:
+            held = sorted(index for index, entry in enumerate(versions) if index >= floor and
+                          (index in self.received[line] or isinstance(entry, Unsettled)))
             older = [index for index in self.matches(line, offset, data) if index < floor]
             seen = f"version {older[-1]}" if older else "a value never written"
             self.fail(f"non-snoopable read by {observer} of line {line:#x} bytes {offset}..{end - 1} returned "
                       f"{seen}, but the home held one of versions {held} (newest {len(versions) - 1})")
-        self.keep(line, matches[0])
         return matches[0]
+
+    def home_matches(self, line, offset, data, floor):
+        versions = self.versions(line)
+        end = offset + len(data)
+        held = sorted(index for index, entry in enumerate(versions) if index >= floor and
+                      (index in self.received[line] or isinstance(entry, Unsettled)))
+        return [index for index in held if any(value[offset:end] == data for value in values_of(versions[index]))]
 
     def read(self, observer, line, data, latest=True, what="read"):
         """Check a read. With latest set, the value must be the newest write,

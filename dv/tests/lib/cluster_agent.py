@@ -210,6 +210,7 @@ class ClusterAgent:
         self.current_transfer = None
         self.compack_wait = {}
         self.snoops_open = {}
+        self.lost_late = {}
         self.snoop_log = []
         self.free_ids = list(range(TXN_ID_COUNT))
         self.request_cycle = None
@@ -504,6 +505,10 @@ class ClusterAgent:
         if txn.opcode == Req.CLEAN_UNIQUE:
             if state not in (State.UC, State.UD):
                 self.fail(f"CleanUnique of {line:#x} granted {state.name}")
+            if held not in (State.SC, State.SD) and self.lost_late.pop(line, None) is txn:
+                # The home still counts the copy that a late answer gave
+                # up, so the line is lost to this cluster
+                return
             if held not in (State.SC, State.SD):
                 self.fail(f"CleanUnique of {line:#x} answered without data although the copy was lost ({held.name})")
             self.cache.set_state(line, state)
@@ -766,7 +771,12 @@ class ClusterAgent:
         """A stalled cluster takes the snoop only now, so its state and data
         are those at the answer."""
         snoop = item.snoop
+        held = self.cache.state(snoop.line)
         snoop.answer = self.cache.snoop(snoop.line, snoop.opcode, snoop.line in self.writes_pending)
+        pending = self.busy.get(snoop.line)
+        if held != State.I and snoop.answer.state == State.I and pending is not None \
+                and pending.opcode == Req.CLEAN_UNIQUE:
+            self.lost_late[snoop.line] = pending
         self.env.snoop_answered(self.index, snoop)
         self.env.state_changed(self.index, snoop.line)
         answer = snoop.answer

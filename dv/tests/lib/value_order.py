@@ -18,6 +18,8 @@ from .traffic import ClusterTraffic
 # A late answer comes well after t + SNOOP_TIMEOUT + 3, so it always times out
 LATE_SNOOP = (SNOOP_CONTRACT + 8, SNOOP_CONTRACT + 60)
 
+IO_SEQUENCE = 1 << 20
+
 DROPPING = "dropping"
 CLEANING = "cleaning"
 
@@ -314,6 +316,8 @@ class OrderIo:
                 offset = rng.randrange(0, LINE_BYTES)
                 length = rng.randint(1, LINE_BYTES - offset)
             self.busy.add(line)
+            env.note(f"{self.port.name} {kind} {'snoopable' if snoop else 'non-snoopable'} of {line:#x} "
+                     f"bytes {offset}..{offset + length - 1}")
             if kind == "write":
                 await self.write(line, offset, length, snoop, shared)
             elif kind == "home" and shared:
@@ -336,8 +340,11 @@ class OrderIo:
         self.env.fail(f"{self.port.name} {what} answered {resp}")
 
     async def write(self, line, offset, length, snoop, shared):
+        """A partial read shows only some bytes of a value, so the sequence
+        numbers of the ports are kept apart from those of the clusters."""
         self.sequence += 1
-        data = tagged_line(0x40 + self.index, self.sequence, line)[offset:offset + length]
+        data = tagged_line(0x40 + self.index, IO_SEQUENCE * (self.index + 1) + self.sequence,
+                           line)[offset:offset + length]
         if shared:
             self.values.gate.take(CLEANING, [line])
         try:
@@ -345,10 +352,13 @@ class OrderIo:
         finally:
             if shared:
                 self.values.gate.release(CLEANING, [line])
+        self.env.note(f"{self.port.name} write of {line:#x} answered {int(result.resp)}")
         self.check_response(f"write of {line:#x}", int(result.resp), snoop)
 
     async def read(self, line, offset, length, snoop):
         result = await self.port.read(address_of(line) + offset, length, snoop=snoop)
+        self.env.note(f"{self.port.name} read of {line:#x} answered {int(result.resp)} "
+                      f"{bytes(result.data)[:8].hex()}..")
         self.check_response(f"read of {line:#x}", int(result.resp), snoop, bytes(result.data))
 
     async def home_read(self, line, offset, length):
@@ -359,6 +369,7 @@ async def read_home(env, port, line, offset=0, length=LINE_BYTES):
     """A non-snoopable read, checked against the home's copy."""
     floor = env.scoreboard.home_floor(line)
     result = await env.ports[port].read(address_of(line) + offset, length, snoop=False, check=False)
+    env.note(f"io{port} non-snoopable read of {line:#x} answered {int(result.resp)} {bytes(result.data)[:8].hex()}..")
     if int(result.resp) != AxiResp.OKAY:
         env.fail(f"io{port} non-snoopable read of {line:#x} answered {int(result.resp)}")
     env.scoreboard.home_read(f"io{port} non-snoopable", line, offset, result.data, floor)
@@ -413,6 +424,7 @@ class EngineCommands:
             if command.op == MaintOp.INVALIDATE:
                 for line in lines:
                     self.values.invalidating[line] += 1
+            env.note(f"engine starts {command.describe()}")
             try:
                 await maint.start(command)
                 await maint.wait_done(limit=40_000)
@@ -422,6 +434,7 @@ class EngineCommands:
                 if command.op == MaintOp.INVALIDATE:
                     for line in lines:
                         self.values.invalidating[line] -= 1
+            env.note(f"engine done with {command.describe()}")
             status = await maint.status()
             count, errors, _, _ = await maint.counters()
             what = command.describe()
