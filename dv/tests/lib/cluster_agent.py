@@ -214,6 +214,7 @@ class ClusterAgent:
         self.current_transfer = None
         self.compack_wait = {}
         self.snoops_open = {}
+        self.lost_late = {}
         self.snoop_log = []
         self.free_ids = list(range(TXN_ID_COUNT))
         self.request_cycle = None
@@ -407,6 +408,7 @@ class ClusterAgent:
 
         write_pending = line in self.writes_pending
         snoop.answer = self.cache.snoop(line, opcode, write_pending)
+        self.env.snoop_answered(self.index, snoop)
         self.env.state_changed(self.index, line)
         if write_pending:
             pending = self.writes_pending[line]
@@ -511,6 +513,10 @@ class ClusterAgent:
         if txn.opcode == Req.CLEAN_UNIQUE:
             if state not in (State.UC, State.UD):
                 self.fail(f"CleanUnique of {line:#x} granted {state.name}")
+            if held not in (State.SC, State.SD) and self.lost_late.pop(line, None) is txn:
+                # The home still counts the copy that a late answer gave
+                # up, so the line is lost to this cluster
+                return
             if held not in (State.SC, State.SD):
                 self.fail(f"CleanUnique of {line:#x} answered without data although the copy was lost ({held.name})")
             self.cache.set_state(line, state)
@@ -773,7 +779,13 @@ class ClusterAgent:
         """A stalled cluster takes the snoop only now, so its state and data
         are those at the answer."""
         snoop = item.snoop
+        held = self.cache.state(snoop.line)
         snoop.answer = self.cache.snoop(snoop.line, snoop.opcode, snoop.line in self.writes_pending)
+        pending = self.busy.get(snoop.line)
+        if held != State.I and snoop.answer.state == State.I and pending is not None \
+                and pending.opcode == Req.CLEAN_UNIQUE:
+            self.lost_late[snoop.line] = pending
+        self.env.snoop_answered(self.index, snoop)
         self.env.state_changed(self.index, snoop.line)
         answer = snoop.answer
         self.pins.write("rsp_state", int(answer.state))
