@@ -81,15 +81,21 @@ class FilterModel:
     def entry(self, line):
         return self.index.get(line)
 
-    def allocate(self, line):
-        """Place a new entry and return the entry it evicted, if any."""
+    def allocate(self, line, waiting=()):
+        """Place a new entry and return the entry it evicted, if any. A line
+        with a transaction waiting on it is never the victim."""
         ways = self.ways[self.set_of(line)]
         victim = None
         if None in ways:
             way = ways.index(None)
         else:
             set_index = self.set_of(line)
-            way = self.pointer[set_index]
+            start = self.pointer[set_index]
+            choices = [(start + step) % FILTER_WAYS for step in range(FILTER_WAYS)]
+            choices = [way for way in choices if ways[way].line not in waiting]
+            if not choices:
+                raise AssertionError(f"every line of the filter set of {line:#x} has a waiting transaction")
+            way = choices[0]
             self.pointer[set_index] = (way + 1) % FILTER_WAYS
             victim = ways[way]
             del self.index[victim.line]
@@ -173,6 +179,7 @@ class HomeModel:
         self.back_invalidations = []
         self.snoop_count = 0
         self.late = set()
+        self.waiting = set()
         self.dram_error = False
         # Lines whose DRAM writes fail: DRAM keeps its old data
         self.write_errors = set()
@@ -312,7 +319,12 @@ class HomeModel:
         outcome.back_invalidation = (victim.line, present)
         self.back_invalidations.append((victim.line, present))
         for cluster in sorted(present):
-            answer = self.snoop(cluster, victim.line, Snp.CLEAN_INVALID)
+            late = cluster in self.late
+            answer = self.snoop(cluster, victim.line, Snp.CLEAN_INVALID, late=late)
+            if late:
+                # The cluster gives the line up and its answer is dropped.
+                # The request's own round and response do not wait for it.
+                continue
             if answer.data is not None and answer.pass_dirty:
                 if self.slc.lookup(victim.line):
                     self.write_poc(victim.line, answer.data, None)
@@ -322,7 +334,7 @@ class HomeModel:
     def filter_entry(self, line, outcome):
         entry = self.filter.entry(line)
         if entry is None:
-            entry, victim = self.filter.allocate(line)
+            entry, victim = self.filter.allocate(line, self.waiting)
             if victim is not None and victim.presence:
                 self.back_invalidate(victim, outcome)
         return entry
@@ -360,16 +372,19 @@ class HomeModel:
     def issue_evict(self, cluster, line):
         self.set_copy(cluster, line, State.I)
 
-    def cluster_request(self, cluster, opcode, line, late=(), dram_error=False, write_error=False):
+    def cluster_request(self, cluster, opcode, line, late=(), dram_error=False, write_error=False, waiting=()):
         """Serve one cluster request at its point of serialization. Clusters
-        in late miss the snoop contract on this request, dram_error makes its
-        DRAM read fail, and write_error makes the DRAM write that a clean to
-        physical storage waits for fail (its own copy or an older queued
-        write of the line)."""
+        in late miss the snoop contract on this request and on its
+        back-invalidation, dram_error makes its DRAM read fail, and
+        write_error makes the DRAM write that a clean to physical storage
+        waits for fail (its own copy or an older queued write of the line).
+        Lines in waiting have a transaction queued on them that has not been
+        looked up, so the filter does not evict them."""
         opcode = Req(opcode)
         err, index, region = self.check_region(cluster, line)
         outcome = Outcome(region=index)
         self.late = set(late)
+        self.waiting = set(waiting)
         self.dram_error = dram_error
         if err != Err.OKAY:
             outcome.err = err
