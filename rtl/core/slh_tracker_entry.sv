@@ -985,6 +985,7 @@ module slh_tracker_entry
       lookup_req_o && (lookup_o.kind == LookupFilterRewrite) && lookup_o.rewrite_dirty |-> result_q.slc_pin)
   `SLH_ASSERT(EmptyPassOnlyToOwnLine, bi_take_capture |-> !pass_void_i)
   `SLH_COVER(TimedOutOverPassedLine, settle && timed_out && pass_have_q)
+  `SLH_COVER(EmptyPassDropsTakenLine, pass_capture_q && pass_void_i && pass_have_q)
 
 `ifdef SLH_ASSERTS_ON
   // Beats of a round that ended late
