@@ -1334,7 +1334,7 @@ Each piece takes the attribute of its burst and the region of its own line.
      - Entry invalidated
    * - Non-snoopable read or write
      - None
-     - SLC, else DRAM
+     - The line passed on by the transaction ahead, else SLC, else DRAM
      - Not read or written
 
 Non-snoopable accesses do not see dirty data in cluster caches and do not
@@ -2619,7 +2619,9 @@ requests can meet on one address or resource.
        the quarantined (cluster, identifier) pair times out at once, so
        the new request also gets an error until the late response arrives.
    * - Non-snoopable access to a line cached in a cluster
-     - No snoop. The access sees the SLC or DRAM copy only.
+     - No snoop. The access sees the SLC or DRAM copy, or the line that the
+       transaction ahead of it on the chain passes on, which can be a
+       cluster's data that the SLC does not hold yet.
    * - Two slots contended by the same requesters
      - One admission per slot. A slot owner that is eligible at slot start
        is always admitted.

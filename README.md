@@ -77,11 +77,17 @@ units.
   passed on as a poisoned line. A back-invalidation takes the line from the
   entry ahead of it and passes it on, with its own round's dirty data over
   it. Data from the successor's own snoop round always replaces a passed
-  line.
+  line. An entry whose snoop round timed out passes on only the in-time
+  dirty line that it writes, or else nothing, and the entry behind then
+  reads the SLC or DRAM for itself. Beats of a late answer never reach
+  another requester, a write or a passed line.
 - The shared lookup pipeline on two-port filter and SLC tag arrays (one
   port reads, the other writes the set back), which takes one lookup every
   cycle. Back-invalidation, the snoop engine with contract timers and
-  quarantine, and the SLC with way pinning and locked ways. Every snoop
+  quarantine, and the SLC with way pinning and locked ways. A read that
+  misses the SLC fills a way with the line it returns, dirty when its round
+  snooped the line's owner, so a clean way always matches DRAM or its
+  queued write. Every snoop
   round that finishes reports to its own tracker entry in the next cycle, so
   rounds that finish together do not wait for each other. A transaction
   whose snoop round timed out writes the in-time dirty line into the SLC way
@@ -281,16 +287,25 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
 - The memory port is proved at two queue lines, with its in-flight write
   lists and persist records shrunk to two places (argued in
   `formal/README.rst`). One invariant of that proof holds only at this size,
-  and drops and token promotions of the queue are not reached there. The
-  eqy proof of mutant row m27 did not pass: two of its partitions failed on nets that
-  carry the port's idle read value, which its match list now leaves out,
-  and the proof was not run again after that change.
+  and drops and token promotions of the queue are not reached there.
 - The cover point `SlcWriteWaitsForWritesAhead` is reached only by
   `test_slc_write_behind_hand_over`, which answers DRAM writes after 400
   cycles, outside the DRAM write contract. The same holds for
   `ReusedWhileAheadClaims` and `test_chain_entry_reused`, in which the
   entry ahead keeps its claim that long only because its SLC write waits
   behind a victim read for room in the victim buffer.
+- A non-snoopable read takes the line that the transaction ahead of it on
+  the chain passes on, which can be a cluster's data that the SLC does not
+  hold yet (`doc/interface.rst`, Where requests meet). A later non-snoopable
+  read of the same line then gets the older SLC or DRAM copy, so a
+  non-coherent master can see the value go back on a line that software
+  has not cleaned. `test_value_order_random` accepts either value.
+- The empty pass of a back-invalidation whose round timed out, which makes
+  an entry sent back behind it drop the line it had taken from the entry
+  ahead, is reached only by `test_back_inval_late_void_pass`, in 2 of its 40
+  trials. Its window is one cycle wide, so a change of admission or
+  hand-over timing can make the test fail for want of the case, which it
+  reports as such.
 - The DRAM read limit mark that excuses a transaction from its term checks
   exists only in simulation builds with assertions on.
 - The lookup pipeline's unit test model and `test_tc_admission`,
