@@ -219,7 +219,7 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
   every macro input within its transition limit, but only the flat runs
   were made on the design as it now stands. The runs with module levels,
   and so the table by unit and the whole of `make synth`, are from the
-  design before this version's area, victim read and return path changes,
+  design before the tracker's area, victim read and return path changes,
   with the earlier transition and fan-out limits. Hold is repaired only by
   the layout.
 - Equivalence of the layout netlist of hn with the RTL is not proved:
