@@ -1,15 +1,15 @@
 """An entry that took a passed line is admitted again while the entry ahead still claims that line."""
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles
 
+from lib.claims import ClaimWatch
 from lib.registers import CLUSTERS, IO_PORTS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
     expect_equal, final_image, shared_line, start
 from lib.traffic import IoTraffic
 from model.encodings import LINE_BYTES, MAINT_REQUESTER, Req, address_of, tagged_line
 
-ENTRIES = 16
 SLC_SETS = 256
 SLC_WAYS = 8
 FIRST_SET = 5
@@ -53,52 +53,6 @@ def set_line(slc_set, index):
 
 def cluster_sets(cluster):
     return [FIRST_SET + SETS_PER_CLUSTER * cluster + offset for offset in range(SETS_PER_CLUSTER)]
-
-
-class ClaimWatch:
-    """Follows the own claims of the tracker entries through the hierarchy.
-    An entry admitted on a line that other entries claim remembers them for
-    as long as their claims last. A new claim of that entry while one of
-    them still claims is a reuse behind a live claim."""
-
-    def __init__(self, dut):
-        self.clock = dut.clk_i
-        tracker = dut.u_dut.u_core.u_tracker
-        self.entries = [tracker.gen_entry[index].u_entry for index in range(ENTRIES)]
-        self.claim = [0] * ENTRIES
-        self.line = [0] * ENTRIES
-        self.ahead = [set() for _ in range(ENTRIES)]
-        self.took = [False] * ENTRIES
-        self.admissions = []
-        self.reuses = []
-        self.cycle = 0
-        self.running = True
-
-    async def run(self):
-        while self.running:
-            await RisingEdge(self.clock)
-            self.cycle += 1
-            claim = [int(entry.own_claim_q.value) for entry in self.entries]
-            line = [int(entry.line_q.value) for entry in self.entries]
-            captured = [int(entry.pass_capture_q.value) for entry in self.entries]
-            for ended in [index for index in range(ENTRIES) if self.claim[index] and not claim[index]]:
-                for waits in self.ahead:
-                    waits.discard(ended)
-            for index in range(ENTRIES):
-                if captured[index] and self.ahead[index]:
-                    self.took[index] = True
-                if claim[index] and not self.claim[index]:
-                    if self.ahead[index]:
-                        self.reuses.append((self.cycle, index, sorted(self.ahead[index]), self.line[index],
-                                            line[index], self.took[index]))
-                    self.ahead[index] = {other for other in range(ENTRIES)
-                                         if other != index and self.claim[other] and claim[other]
-                                         and line[other] == line[index]}
-                    self.took[index] = False
-                    if self.ahead[index]:
-                        self.admissions.append((self.cycle, index, sorted(self.ahead[index]), line[index]))
-            self.claim = claim
-            self.line = line
 
 
 @cocotb.test()

@@ -27,7 +27,7 @@ class BurstTraffic:
     the clusters' dirty copies."""
 
     def __init__(self, env, driver, groups, seed, workers=4, write_share=0.5, ids=4, kinds=KINDS,
-                 cluster_lines=()):
+                 cluster_lines=(), shape=random_burst):
         self.env = env
         self.driver = driver
         self.index = driver.port.index
@@ -39,6 +39,7 @@ class BurstTraffic:
         self.ids = ids
         self.kinds = kinds
         self.cluster_lines = set(cluster_lines)
+        self.shape = shape
         self.done = 0
         self.shapes = Counter()
         self.responses = Counter()
@@ -58,7 +59,7 @@ class BurstTraffic:
         resets = env.reset_count
         while env.cycle < until and not self.stopped and env.reset_count == resets:
             line = self.rng.choice(weighted(self.rng, self.groups))
-            burst = random_burst(self.rng, line, self.kinds)
+            burst = self.shape(self.rng, line, self.kinds)
             # Two pieces of one write on one line would show the scoreboard
             # a value between them, so such writes are left to the directed tests
             write = self.rng.random() < self.write_share and len(burst.lines()) == len(burst.pieces())
