@@ -6,18 +6,14 @@ from cocotb.triggers import ClockCycles
 from lib.claims import ClaimWatch
 from lib.registers import CLUSTERS, IO_PORTS, RegionSetting
 from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
-    expect_equal, final_image, shared_line, start
-from lib.traffic import IoTraffic
+    expect_equal, final_image, start
+from lib.victim_wait import IO_LINES, SLC_WAYS, QueueFlood, dirty_sets, set_line
 from model.encodings import LINE_BYTES, MAINT_REQUESTER, Req, address_of, tagged_line
 
-SLC_SETS = 256
-SLC_WAYS = 8
 FIRST_SET = 5
 SETS_PER_CLUSTER = 2
 WRITE_SET = FIRST_SET + 4 * SETS_PER_CLUSTER
 ROUNDS = 6
-IO_LINES = 64
-WRITE_QUEUE_LINES = 64
 WRITER = 0
 READER = 1
 FLOOD_PORTS = (2, 3)
@@ -47,10 +43,6 @@ def regions():
     ]
 
 
-def set_line(slc_set, index):
-    return shared_line(slc_set + SLC_SETS * index)
-
-
 def cluster_sets(cluster):
     return [FIRST_SET + SETS_PER_CLUSTER * cluster + offset for offset in range(SETS_PER_CLUSTER)]
 
@@ -71,33 +63,12 @@ async def test_chain_entry_reused(dut):
     env = await start(dut, regions=regions(), seed=691, watchdog=120_000)
     env.track_model = False
 
-    # Dirty sets
-    async def dirty_sets(cluster, sets):
-        agent = env.clusters[cluster]
-        for slc_set in sets:
-            for way in range(SLC_WAYS):
-                line = set_line(slc_set, way)
-                await agent.read_unique(line, store=tagged_line(0x50 + cluster, way, line))
-                await agent.write_back(line)
-
+    # Dirty sets, then a full write queue
     owners = {cluster: cluster_sets(cluster) for cluster in range(4)}
     owners[0].append(WRITE_SET)
-    for task in [cocotb.start_soon(dirty_sets(cluster, sets)) for cluster, sets in owners.items()]:
-        await task
-
-    # Full write queue
-    env.dram.write_limit = WRITE_LIMIT
-    env.dram.slowest = True
-    ports = [IoTraffic(env, port, [best_effort_line(256 * port + index) for index in range(IO_LINES)], 6910 + port,
-                       workers=16, write_share=1.0) for port in FLOOD_PORTS]
-    tasks = [cocotb.start_soon(traffic.run(env.cycle + 100_000)) for traffic in ports]
-    queue = dut.u_dut.u_core.u_mem_port
-    for _ in range(4000):
-        await ClockCycles(env.clock, 1)
-        if int(queue.wq_count_q.value) == WRITE_QUEUE_LINES:
-            break
-    else:
-        env.fail("the AXI writes never filled the memory write queue")
+    await dirty_sets(env, owners, 0x50)
+    flood = QueueFlood(env, FLOOD_PORTS, 6910, WRITE_LIMIT)
+    await flood.start()
 
     # Rounds: victims, the write of L, the read of L right behind it, then
     # reads of unclaimed lines from the reader
@@ -136,11 +107,7 @@ async def test_chain_entry_reused(dut):
     watch.running = False
     await watcher
 
-    for traffic in ports:
-        traffic.stopped = True
-    for task in tasks:
-        await task
-    env.dram.slowest = False
+    await flood.stop()
 
     taken = [reuse for reuse in watch.reuses if reuse[5]]
     env.log.info(f"{behind} of {ROUNDS} reads of L behind the write, {len(watch.admissions)} admissions behind a "

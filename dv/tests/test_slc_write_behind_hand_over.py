@@ -4,17 +4,12 @@ import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from lib.registers import CLUSTERS, IO_PORTS, RegionSetting
-from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, best_effort_line, \
-    final_image, shared_line, start
-from lib.traffic import IoTraffic
+from lib.steps import BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, SHARED_BASE, SHARED_LIMIT, final_image, start
+from lib.victim_wait import SLC_WAYS, QueueFlood, dirty_sets, set_line
 from model.encodings import MAINT_REQUESTER, Req, address_of, tagged_line
 
-SLC_SETS = 256
-SLC_WAYS = 8
 FIRST_SET = 5
 FILLS = 6
-IO_LINES = 64
-WRITE_QUEUE_LINES = 64
 PHASE_RUN = 4
 WRITER_PORTS = (0, 1)
 FLOOD_PORTS = (2, 3)
@@ -40,10 +35,6 @@ def regions():
         RegionSetting(1, BEST_EFFORT_BASE, BEST_EFFORT_LIMIT, IO_PORTS, shareable=False, time_critical=False,
                       way_mask=0),
     ]
-
-
-def set_line(slc_set, index):
-    return shared_line(slc_set + SLC_SETS * index)
 
 
 class EntryWatch:
@@ -92,33 +83,12 @@ async def test_slc_write_behind_hand_over(dut):
     env = await start(dut, regions=regions(), seed=601, watchdog=120_000)
     env.track_model = False
 
-    # Dirty sets
-    async def dirty_sets(cluster, sets):
-        agent = env.clusters[cluster]
-        for slc_set in sets:
-            for way in range(SLC_WAYS):
-                line = set_line(slc_set, way)
-                await agent.read_unique(line, store=tagged_line(0x60 + cluster, way, line))
-                await agent.write_back(line)
-
+    # Dirty sets, then a full write queue
     owners = {cluster: [FIRST_SET + cluster] for cluster in range(4)}
     owners[0].append(WRITE_SET)
-    for task in [cocotb.start_soon(dirty_sets(cluster, sets)) for cluster, sets in owners.items()]:
-        await task
-
-    # Full write queue
-    env.dram.write_limit = WRITE_LIMIT
-    env.dram.slowest = True
-    ports = [IoTraffic(env, port, [best_effort_line(256 * port + index) for index in range(IO_LINES)], 6010 + port,
-                       workers=16, write_share=1.0) for port in FLOOD_PORTS]
-    tasks = [cocotb.start_soon(traffic.run(env.cycle + 100_000)) for traffic in ports]
-    queue = dut.u_dut.u_core.u_mem_port
-    for _ in range(4000):
-        await ClockCycles(env.clock, 1)
-        if int(queue.wq_count_q.value) == WRITE_QUEUE_LINES:
-            break
-    else:
-        env.fail("the AXI writes never filled the memory write queue")
+    await dirty_sets(env, owners, 0x60)
+    flood = QueueFlood(env, FLOOD_PORTS, 6010, WRITE_LIMIT)
+    await flood.start()
 
     # Victims, then two whole-line writes of one line
     watch = EntryWatch(dut)
@@ -137,11 +107,7 @@ async def test_slc_write_behind_hand_over(dut):
     watch.running = False
     await watcher
 
-    for traffic in ports:
-        traffic.stopped = True
-    for task in tasks:
-        await task
-    env.dram.slowest = False
+    await flood.stop()
 
     env.log.info(f"an SLC write waited for the write ahead in {watch.waiting} of {watch.owed} cycles with "
                  f"a write owed, largest DRAM write latency {env.dram.max_write_latency}")

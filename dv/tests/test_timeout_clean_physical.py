@@ -134,8 +134,7 @@ class Trial:
         expect_equal(env, f"{self.what}: the read went to DRAM", env.dram.reads_by_line.get(line, 0) != reads,
                      read.dram_read)
         env.clusters[READER].silent_evict(line)
-        env.unchecked.discard(line)
-        env.scoreboard.write("home", line, model.poc_line(line))
+        env.track_again(line)
 
 
 async def clean_by_cluster(env, trial):

@@ -181,8 +181,7 @@ async def run_trial(env, log, launch, number, late_end, gap, follower):
 
     # The dropped answer is the line's newest value from now on
     env.check_copies_against_model([line])
-    env.unchecked.discard(line)
-    env.scoreboard.write("home", line, model.poc_line(line))
+    env.track_again(line)
     return None
 
 

@@ -128,8 +128,7 @@ async def run_trial(env, number, late, first_gap, second_gap):
 
     # The dropped answer leaves the model's value as the line's newest one
     env.check_copies_against_model([line])
-    env.unchecked.discard(line)
-    env.scoreboard.write("home", line, model.poc_line(line))
+    env.track_again(line)
     return None
 
 

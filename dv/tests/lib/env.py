@@ -276,6 +276,12 @@ class Env:
                 if region is not None and region.shareable:
                     self.tracked_vector |= 1 << slot
 
+    def track_again(self, line):
+        """Take a line that a test kept out of the checks back in, with the
+        model's value as its newest version."""
+        self.unchecked.discard(line)
+        self.scoreboard.write("home", line, self.model.poc_line(line))
+
     def state_changed(self, cluster, line):
         states = [agent.cache.state(line) for agent in self.clusters]
         datas = [agent.cache.data(line) for agent in self.clusters]
