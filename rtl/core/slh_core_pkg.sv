@@ -63,6 +63,9 @@ package slh_core_pkg;
     logic          shareable;
     logic          time_critical;
     slc_way_mask_t way_mask;
+    // Access only. The entry holds a line passed along the chain, which can
+    // be a cluster's data that DRAM lacks.
+    logic          passed_line;
     // FilterRewrite only
     cluster_mask_t rewrite_presence;
     logic          rewrite_owner_valid;
@@ -119,7 +122,8 @@ package slh_core_pkg;
     // SLC. slc_way is the hit way or the fill way. The entry reads or writes
     // that way, and keeps it pinned, when slc_pin is set. The way is already
     // marked dirty when its line can differ from DRAM, even if the data
-    // depends on a snoop, as for a read fill whose round snoops the owner.
+    // depends on a snoop, as for a read fill whose round snoops the owner
+    // or whose entry holds a passed line.
     // A fill that gets no data must be dropped with SlcDrop.
     // Clean to physical storage leaves its way clean, so the entry copies the
     // line to memory when slc_dirty was set or dirty snoop data came in.

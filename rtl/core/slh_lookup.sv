@@ -411,8 +411,9 @@ module slh_lookup
       ((stage2_req_q.kind == LookupFilterRewrite) && stage2_req_q.rewrite_drop);
   assign named_dirty = (stage2_req_q.kind == LookupFilterRewrite) && stage2_req_q.rewrite_dirty;
 
-  // A read whose round snoops the owner fills with the owner's line, which
-  // DRAM may lack, so that fill is allocated dirty
+  // A read whose round snoops the owner fills with the owner's line, and one
+  // that holds a passed line fills with that line. DRAM may lack either, so
+  // such a fill is allocated dirty.
   assign owner_snooped = filter_hit && hit_owner_valid && decision.snoop_targets[hit_owner];
 
   always_comb begin
@@ -473,7 +474,8 @@ module slh_lookup
 
     if (slc_fill) begin
       slc_new.ways[slc_way].valid = 1'b1;
-      slc_new.ways[slc_way].dirty = (slc_plan != SlcPlanRead) || owner_snooped;
+      slc_new.ways[slc_way].dirty = (slc_plan != SlcPlanRead) || owner_snooped ||
+          stage2_req_q.passed_line;
       slc_new.ways[slc_way].line  = line;
       if (slc_victim) begin
         slc_new.next_victim = slc_way + 1'b1;
@@ -638,8 +640,9 @@ module slh_lookup
   `SLH_ASSERT(slc_fill_in_region, check_fill |-> stage2_req_q.way_mask[slc_way])
   `SLH_ASSERT(slc_fill_allowed, check_fill |-> slc_allowed[slc_way])
   `SLH_ASSERT(slc_locked_not_best_effort_victim, check_best_effort_fill |-> !locked_ways_i[slc_way])
-  `SLH_ASSERT(read_fill_dirty_when_owner_snooped,
-              check_read_fill |-> slc_new.ways[slc_way].dirty == rsp_owner_snooped)
+  `SLH_ASSERT(read_fill_dirty_when_newer,
+              check_read_fill |-> slc_new.ways[slc_way].dirty ==
+                  (rsp_owner_snooped || stage2_req_q.passed_line))
   `SLH_COVER(read_fill_dirty, check_read_fill && slc_new.ways[slc_way].dirty)
   `SLH_ASSERT(slc_fill_spares_filter_victim, (check_fill && back_inval) |-> !victim_held[slc_way])
   `SLH_ASSERT(filter_victim_slc_way_found, check_back_inval |-> victim_held == victim_way_named)

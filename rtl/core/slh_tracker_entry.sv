@@ -395,6 +395,7 @@ module slh_tracker_entry
       .shareable_i          (region_q.shareable),
       .time_critical_i      (region_q.time_critical),
       .way_mask_i           (region_q.way_mask),
+      .passed_line_i        (pass_expected),
       .rewrite_presence_i   (rewrite_presence),
       .rewrite_owner_valid_i(rewrite_owner_valid),
       .rewrite_owner_i      (rewrite_owner),
@@ -963,6 +964,24 @@ module slh_tracker_entry
 `endif
 
   `SLH_ASSERT(ReadFillDataFromOwner, read_fill_snoop_beat |-> owner_in_round)
+
+  // A line passed along the chain reaches the entry before its lookup, which
+  // then allocates any fill dirty, so no clean way gets a line DRAM may lack
+`ifdef SLH_ASSERTS_ON
+  logic access_passed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_passed_q <= 1'b0;
+    end else if (lookup_req_o && lookup_grant_i && pick_access) begin
+      access_passed_q <= lookup_o.passed_line;
+    end
+  end
+`endif
+
+  `SLH_ASSERT(PassedLineKnownAtLookup,
+              ((phase_q == PhaseLookup) || (phase_q == PhaseRun)) && pass_expected |-> access_passed_q)
+  `SLH_COVER(PassedLineToFill, settle && pass_have_q && !snoop_line && result_q.slc_fill)
   `SLH_ASSERT(PassOnlyBeforeRelease, pass_req |-> !released_i)
   `SLH_ASSERT(OneBufferRequest, !(pass_req && bi_take_req) && !(bi_take_req && buf_need_q))
   `SLH_ASSERT(BiPassTakenWhenOffered, bi_pass_taken_i |-> bi_pass_avail_o)

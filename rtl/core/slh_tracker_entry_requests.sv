@@ -43,6 +43,7 @@ module slh_tracker_entry_requests
     input logic          shareable_i,
     input logic          time_critical_i,
     input slc_way_mask_t way_mask_i,
+    input logic          passed_line_i,
     input cluster_mask_t rewrite_presence_i,
     input logic          rewrite_owner_valid_i,
     input cluster_t      rewrite_owner_i,
@@ -145,6 +146,7 @@ module slh_tracker_entry_requests
     lookup_o.slc_way = slc_way_i;
     if (pick_access) begin
       lookup_o.kind = LookupAccess;
+      lookup_o.passed_line = passed_line_i;
     end else if (pick_bi_lookup) begin
       lookup_o.kind = LookupSlcDirty;
       lookup_o.line = bi_line_i;

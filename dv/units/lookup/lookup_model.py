@@ -45,6 +45,7 @@ class Request:
     shareable: bool = True
     time_critical: bool = False
     way_mask: int = 0xFF
+    passed_line: bool = False
     rewrite_presence: int = 0
     rewrite_owner_valid: bool = False
     rewrite_owner: int = 0
@@ -180,8 +181,9 @@ class LookupModel:
             d["plan"] = PLAN_CLEAN
         elif op == "SlcCleanInval":
             d["plan"] = PLAN_INVALIDATE
-        # A read fill is dirty when the round snoops the owner, whose line
-        # DRAM may lack (interface, Request classes)
+        # A read fill is dirty when the round snoops the owner or the entry
+        # holds a passed line, either of which DRAM may lack (interface,
+        # Request classes)
         d["owner_snooped"] = bool(d["targets"] & owner_mask)
         return d
 
@@ -295,7 +297,8 @@ class LookupModel:
             if tags[way].valid:
                 victim = (tags[way].line, tags[way].dirty)
                 self.slc_next[sset] = (way + 1) % WAYS
-            tags[way] = SlcTag(valid=True, dirty=plan != PLAN_READ or d["owner_snooped"],
+            tags[way] = SlcTag(valid=True,
+                               dirty=plan != PLAN_READ or d["owner_snooped"] or request.passed_line,
                                line=line)
 
         rsp.update(slc_hit=slc_hit, slc_dirty=hit_dirty, slc_fill=fill,

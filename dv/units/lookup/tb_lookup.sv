@@ -24,6 +24,7 @@ module tb_lookup
   logic                                         req_shareable;
   logic                                         req_time_critical;
   slc_way_mask_t                                req_way_mask;
+  logic                                         req_passed_line;
   cluster_mask_t                                req_rewrite_presence;
   logic                                         req_rewrite_owner_valid;
   cluster_t                                     req_rewrite_owner;
@@ -64,6 +65,7 @@ module tb_lookup
     req.shareable           = req_shareable;
     req.time_critical       = req_time_critical;
     req.way_mask            = req_way_mask;
+    req.passed_line         = req_passed_line;
     req.rewrite_presence    = req_rewrite_presence;
     req.rewrite_owner_valid = req_rewrite_owner_valid;
     req.rewrite_owner       = req_rewrite_owner;

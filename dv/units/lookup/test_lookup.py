@@ -86,6 +86,7 @@ class Bench:
         dut.req_shareable.value = int(request.shareable)
         dut.req_time_critical.value = int(request.time_critical)
         dut.req_way_mask.value = request.way_mask
+        dut.req_passed_line.value = int(request.passed_line)
         dut.req_rewrite_presence.value = request.rewrite_presence
         dut.req_rewrite_owner_valid.value = int(request.rewrite_owner_valid)
         dut.req_rewrite_owner.value = request.rewrite_owner
@@ -288,6 +289,7 @@ def random_request(rng, lines, hn):
     else:
         request.op = rng.choice(["SlcClean", "SlcCleanInval"])
         request.requester = 8
+    request.passed_line = rng.random() < 0.3
     return request
 
 
