@@ -287,8 +287,9 @@ module slh_tracker_entry
 
   // Line passing. An entry that has settled offers its line, and the entry
   // right behind takes it over the port buffer bus before it is released.
-  // The taker then reads neither the SLC nor DRAM. Its own snoop data still
-  // wins on every beat, and a poisoned line counts as a failed DRAM read. An
+  // The taker then reads neither the SLC nor DRAM, except that an SLC clean
+  // still copies the SLC's own dirty line. Its own snoop data still wins on
+  // every beat, and a poisoned line counts as a failed DRAM read. An
   // entry sent back behind a back-invalidation keeps the line it took, which
   // is still the newest unless the back-invalidation passes another, or an
   // empty pass after a late answer, which leaves the entry with no line.
@@ -694,10 +695,12 @@ module slh_tracker_entry
   assign pass_void_o   = pass_line_bi_i && bi_pass_void;
   assign pass_line_o   = pass_line_bi_i ? alt : (wrote_q ? write_data : data);
 
-  // Own snoop round, SLC reads and DRAM read
+  // Own snoop round, SLC reads and DRAM read. An SLC clean still reads its
+  // dirty way when it took a line, because the lookup has marked the way
+  // clean and the passed line can be newer cluster data that the way lacks.
   logic read_slc;
 
-  assign read_slc = lookup_rsp_i.slc_hit && !pass_expected && reads_slc(
+  assign read_slc = lookup_rsp_i.slc_hit && (!pass_expected || is_slc_clean(op_q)) && reads_slc(
       op_q, lookup_rsp_i.requester_lost, lookup_rsp_i.slc_dirty
   );
 
@@ -946,7 +949,9 @@ module slh_tracker_entry
   `SLH_ASSERT(RetireOnlyIdle, retire |-> !round_busy && !bi_round_busy && !dram_busy)
   `SLH_ASSERT(HoldWithinClaim, hold_q |-> own_claim_q)
   `SLH_ASSERT(PassTakenWhenOffered, pass_taken_i |-> pass_avail_o)
-  `SLH_ASSERT(NoReadWithPass, (want_slc_read || mem_rd_valid_o) |-> !pass_have_q && !pass_capture_q)
+  `SLH_ASSERT(NoReadWithPass, ((want_slc_read && !is_slc_clean(op_q)) || mem_rd_valid_o) |->
+              !pass_have_q && !pass_capture_q)
+  `SLH_COVER(SlcCleanReadsOverPass, want_slc_read && pass_have_q)
   // A passed line is used only when the own round brought no data
   `SLH_ASSERT(RoundDataReplacesPass, settle && pass_have_q && snoop_line |-> snoop_whole)
 
