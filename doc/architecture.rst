@@ -255,6 +255,17 @@ after the claims ahead have ended, as above. What each class passes on:
        and an entry that took a line before it was sent back behind it
        drops that line and reads for itself.
 
+An entry that took a line and misses the SLC fills its way with that line,
+and its lookup marks the way dirty. The line can be a cluster's data that
+DRAM lacks. For example, a ReadUnique that snooped a dirty owner finds
+every allowed way pending and fills nothing, and a non-snoopable read
+behind it, which snoops nobody, takes the owner's line from it. The pass
+always arrives before the hand-over, which the lookup waits for, so the
+lookup knows of the pass. The way is dirty even when the passed line came
+from DRAM. That costs one DRAM write later, which the write queue's budget
+already allows, because it counts a victim for every transaction that
+fills a way.
+
 A pass adds no line storage. The offering entry drives its own buffer, or
 its write line after a merge, onto the bus through one shared multiplexer,
 and the taking entry loads it into its own buffer, where the bus is one more
@@ -299,7 +310,10 @@ corner. In the next stage a class table decides the snoop round, the state
 to grant where that is known already, the new filter entry and the SLC work,
 and the pipeline writes the new filter and tag state right away. So both
 arrays always hold the final state of the last transaction on a line, and
-the filter is always a superset of the real copies.
+the filter is always a superset of the real copies. A fill gets its dirty
+bit here too, before its data arrives. A read fill is dirty when its line
+can differ from DRAM, which is when the round snoops the owner or the entry
+holds a line passed along the chain (see `Line passing`_).
 
 Both arrays are two-port SRAMs (``slh_ram_2p``). One port reads the set of
 the lookup entering the pipeline and the other writes back the set of the

@@ -979,14 +979,14 @@ snoop answers except where the table says so.
      - Filter after
    * - ReadShared
      - SnpShared to the owner
-     - Owner, else SLC, else DRAM. An SLC miss fills a way with the
-       returned line, dirty when the owner was snooped.
+     - Owner, else SLC, else DRAM. An SLC miss fills a way, dirty or
+       clean as given below the table.
      - UC if no other cluster is present, else SC
      - Requester added. Owner kept, or the requester when it gets UC.
    * - ReadUnique
      - SnpUnique to others
-     - Owner, else SLC, else DRAM. An SLC miss fills a way with the
-       returned line, dirty when the owner was snooped.
+     - Owner, else SLC, else DRAM. An SLC miss fills a way, dirty or
+       clean as given below the table.
      - UD if dirty data was passed, else UC
      - Requester only, as owner
    * - CleanUnique, requester present
@@ -1054,6 +1054,15 @@ snoop answers except where the table says so.
      - None
      - ``ErrNonData``
      - Unchanged
+
+A read that misses the SLC fills a way with the line it returns, when it
+can allocate one (see `Regions`_). The way is dirty when the read's round
+snooped the line's owner, or when the read took the line passed on by the
+transaction ahead of it on the chain (see `Where requests meet`_), because
+DRAM may lack either line. Otherwise the line is the newest one queued
+toward DRAM, or DRAM's own copy, and the way is clean. A dirty way is
+written to DRAM when it is evicted or cleaned, even when its line equals
+DRAM's copy.
 
 A cluster issues each request only from the states below.
 
@@ -1320,8 +1329,8 @@ Each piece takes the attribute of its burst and the region of its own line.
      - Filter after
    * - Snoopable read
      - SnpShared to the owner
-     - Owner, else SLC, else DRAM. An SLC miss fills a way with the
-       returned line, dirty when the owner was snooped.
+     - Owner, else SLC, else DRAM. An SLC miss fills a way as in
+       `Request classes`_.
      - Unchanged
    * - Snoopable full-line write
      - SnpCleanInvalid to all present clusters
@@ -1334,7 +1343,8 @@ Each piece takes the attribute of its burst and the region of its own line.
      - Entry invalidated
    * - Non-snoopable read or write
      - None
-     - The line passed on by the transaction ahead, else SLC, else DRAM
+     - The line passed on by the transaction ahead, else SLC, else DRAM.
+       A read that misses the SLC fills a way as in `Request classes`_.
      - Not read or written
 
 Non-snoopable accesses do not see dirty data in cluster caches and do not
@@ -2621,7 +2631,11 @@ requests can meet on one address or resource.
    * - Non-snoopable access to a line cached in a cluster
      - No snoop. The access sees the SLC or DRAM copy, or the line that the
        transaction ahead of it on the chain passes on, which can be a
-       cluster's data that the SLC does not hold yet.
+       cluster's data that the SLC does not hold yet. A read that takes
+       such a line and fills an SLC way leaves the line there, dirty (see
+       `Request classes`_). One that hits the SLC, or misses and gets no
+       way, leaves the SLC and DRAM as they were, so a later non-snoopable
+       read that takes no passed line can return the older copy.
    * - Two slots contended by the same requesters
      - One admission per slot. A slot owner that is eligible at slot start
        is always admitted.

@@ -86,8 +86,9 @@ units.
   cycle. Back-invalidation, the snoop engine with contract timers and
   quarantine, and the SLC with way pinning and locked ways. A read that
   misses the SLC fills a way with the line it returns, dirty when its round
-  snooped the line's owner, so a clean way always matches DRAM or its
-  queued write. Every snoop
+  snooped the line's owner or when it took the line passed on by the
+  transaction ahead, so a clean way always matches DRAM or its queued
+  write. Every snoop
   round that finishes reports to its own tracker entry in the next cycle, so
   rounds that finish together do not wait for each other. A transaction
   whose snoop round timed out writes the in-time dirty line into the SLC way
@@ -297,8 +298,10 @@ not run by CI (see `dv/mutants/README.rst` for when each was last proved).
   behind a victim read for room in the victim buffer.
 - A non-snoopable read takes the line that the transaction ahead of it on
   the chain passes on, which can be a cluster's data that the SLC does not
-  hold yet (`doc/interface.rst`, Where requests meet). A later non-snoopable
-  read of the same line then gets the older SLC or DRAM copy, so a
+  hold yet (`doc/interface.rst`, Where requests meet). When the read misses
+  the SLC and fills a way, the way takes that line, dirty. When it hits the
+  SLC, or misses and gets no way, the SLC and DRAM keep the older copy, and
+  a later non-snoopable read of the same line can get that copy, so a
   non-coherent master can see the value go back on a line that software
   has not cleaned. `test_value_order_random` accepts either value.
 - The empty pass of a back-invalidation whose round timed out, which makes
