@@ -198,10 +198,13 @@ entry right behind it on the chain, and that entry takes it before it is
 released. The line travels over the port buffer bus, which every entry can
 already capture, in the class of the offering entry. When an entry waits
 behind it, the offering entry hands the line over only after the pass. An
-entry that took a line reads neither the SLC nor DRAM for it. It still snoops the clusters the filter
-names, and any data its own round returns, dirty or clean, replaces the
-passed line on every beat. So along a chain only the first entry that needs
-the data reads it, and every later one gets it from the entry ahead. If the
+entry that took a line reads neither the SLC nor DRAM for it. It still
+snoops the clusters the filter names, and any data its own round returns,
+dirty or clean, replaces the passed line on every beat. So along a chain
+only the first entry that needs the data reads it, and every later one gets
+it from the entry ahead. SLC clean line operations are the exception. They
+still read a dirty SLC way, because they copy the SLC's own line, which can be
+older than the passed line when a cluster holds the line dirty. If the
 entry ahead has nothing to pass, the entry behind reads the SLC or DRAM
 after the claims ahead have ended, as above. What each class passes on:
 
@@ -237,10 +240,12 @@ after the claims ahead have ended, as above. What each class passes on:
        is current.
    * - Superseded write-back, Evict
      - The passed line unchanged
-   * - Clean to physical storage, SLC clean and clean-and-invalidate line
-       operations
+   * - Clean to physical storage
      - The line it copied to the write queue (snoop data, the passed line
        or the SLC line), else the passed line unchanged
+   * - SLC clean and clean-and-invalidate line operations
+     - The dirty SLC line it copied to the write queue, else the passed
+       line unchanged
    * - Back-invalidation
      - The line its round brought, else the line it took from the entry
        ahead of it on the victim line, else nothing
