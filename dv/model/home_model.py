@@ -182,6 +182,8 @@ class HomeModel:
         self.late = set()
         self.waiting = set()
         self.dram_error = False
+        self.passed = None
+        self.ways_busy = False
         # Lines whose DRAM writes fail: DRAM keeps its old data
         self.write_errors = set()
 
@@ -230,19 +232,26 @@ class HomeModel:
         entry = self.slc.lookup(line)
         return entry[1] if entry else self.dram_line(line)
 
-    def read_poc(self, line, region, outcome, snoop_data=None, owner_snooped=False):
-        """The line a read returns: the owner's snoop data, else the SLC,
-        else DRAM. A read that misses the SLC fills a way with that line,
-        dirty when its round snooped the line's owner, whose data DRAM may
-        lack."""
+    def read_poc(self, line, region, outcome, snoop_data=None, owner_snooped=False, passed=None,
+                 ways_busy=False):
+        """The line a read returns: the owner's snoop data, else the line
+        passed on by the transaction ahead, else the SLC, else DRAM. A read
+        that misses the SLC fills a way with that line, dirty when its round
+        snooped the line's owner or it holds a passed line, either of which
+        DRAM may lack. With ways_busy every allowed way had pending work at
+        the lookup, so a miss fills nothing."""
         entry = self.slc.lookup(line)
+        newer = snoop_data if snoop_data is not None else passed
         if entry:
-            return entry[1] if snoop_data is None else snoop_data
-        data = snoop_data
+            return entry[1] if newer is None else newer
+        data = newer
         if data is None:
             outcome.dram_read = True
             data = self.dram_line(line)
-        allocated, victim = self.slc.fill(line, data, owner_snooped, region, self.locked_ways)
+        if ways_busy:
+            return data
+        dirty = owner_snooped or passed is not None
+        allocated, victim = self.slc.fill(line, data, dirty, region, self.locked_ways)
         outcome.slc_fill = allocated
         self.retire_victim(victim)
         return data
@@ -380,20 +389,25 @@ class HomeModel:
     def issue_evict(self, cluster, line):
         self.set_copy(cluster, line, State.I)
 
-    def cluster_request(self, cluster, opcode, line, late=(), dram_error=False, write_error=False, waiting=()):
+    def cluster_request(self, cluster, opcode, line, late=(), dram_error=False, write_error=False, waiting=(),
+                        passed=None, ways_busy=False):
         """Serve one cluster request at its point of serialization. Clusters
         in late miss the snoop contract on this request and on its
         back-invalidation, dram_error makes its DRAM read fail, and
         write_error makes the DRAM write that a clean to physical storage
         waits for fail (its own copy or an older queued write of the line).
         Lines in waiting have a transaction queued on them that has not been
-        looked up, so the filter does not evict them."""
+        looked up, so the filter does not evict them. A read takes passed,
+        the line that the transaction ahead of it on the chain passed on,
+        and with ways_busy its lookup found no allowed way free."""
         opcode = Req(opcode)
         err, index, region = self.check_region(cluster, line)
         outcome = Outcome(region=index)
         self.late = set(late)
         self.waiting = set(waiting)
         self.dram_error = dram_error
+        self.passed = passed
+        self.ways_busy = ways_busy
         if err != Err.OKAY:
             outcome.err = err
             self.port_writes[cluster].pop(line, None)
@@ -449,7 +463,7 @@ class HomeModel:
 
     def read_shared(self, cluster, line, region, outcome):
         if not region.shareable:
-            outcome.data = self.read_poc(line, region, outcome)
+            outcome.data = self.read_poc(line, region, outcome, passed=self.passed, ways_busy=self.ways_busy)
             outcome.state = State.UC
             self.set_copy(cluster, line, outcome.state, outcome.data)
             return
@@ -461,7 +475,7 @@ class HomeModel:
             outcome.data = answer.data
         if self.finish_timeout(cluster, line, entry, before, outcome):
             return
-        outcome.data = self.read_poc(line, region, outcome, outcome.data, owner_snooped)
+        outcome.data = self.read_poc(line, region, outcome, outcome.data, owner_snooped, self.passed, self.ways_busy)
         others = entry.presence - {cluster}
         outcome.state = State.SC if others else State.UC
         entry.presence.add(cluster)
@@ -501,7 +515,7 @@ class HomeModel:
 
     def read_unique(self, cluster, line, region, outcome):
         if not region.shareable:
-            outcome.data = self.read_poc(line, region, outcome)
+            outcome.data = self.read_poc(line, region, outcome, passed=self.passed, ways_busy=self.ways_busy)
             outcome.state = State.UC
             self.set_copy(cluster, line, outcome.state, outcome.data)
             return
@@ -519,7 +533,7 @@ class HomeModel:
                 self.write_poc(line, outcome.data, region)
             self.finish_timeout(cluster, line, entry, before, outcome)
             return
-        outcome.data = self.read_poc(line, region, outcome, outcome.data, owner_snooped)
+        outcome.data = self.read_poc(line, region, outcome, outcome.data, owner_snooped, self.passed, self.ways_busy)
         outcome.state = State.UD if dirty else State.UC
         entry.presence = {cluster}
         entry.owner = cluster
@@ -662,7 +676,9 @@ class HomeModel:
         resp = {Err.OKAY: AxiResp.OKAY, Err.DECODE: AxiResp.DECERR}.get(err, AxiResp.SLVERR)
         return resp, index, region
 
-    def io_read_line(self, port, line, snoopable, dram_error=False):
+    def io_read_line(self, port, line, snoopable, dram_error=False, passed=None, ways_busy=False):
+        """One line piece of a read. passed and ways_busy are as for a
+        cluster request."""
         resp, index, region = self.io_check(port, line)
         outcome = Outcome(region=index)
         if resp != AxiResp.OKAY:
@@ -676,7 +692,7 @@ class HomeModel:
                 answer = self.snoop(entry.owner, line, Snp.SHARED)
                 outcome.snoops[entry.owner] = Snp.SHARED
                 outcome.data = answer.data
-        outcome.data = self.read_poc(line, region, outcome, outcome.data, owner_snooped)
+        outcome.data = self.read_poc(line, region, outcome, outcome.data, owner_snooped, passed, ways_busy)
         if dram_error and outcome.dram_read:
             self.fail_dram_read(None, line, (State.I, None), outcome)
             resp = AxiResp.SLVERR
@@ -712,14 +728,18 @@ class HomeModel:
         self.write_poc(line, data, region, strobe)
         return resp, outcome
 
-    def io_read(self, port, address, length, cache=0b0011, user=0, dram_error=False):
+    def io_read(self, port, address, length, cache=0b0011, user=0, dram_error=False, passed=None, ways_busy=()):
         """A read of consecutive bytes, one line piece at a time. Bursts of
-        every type are in axi_burst.py."""
+        every type are in axi_burst.py. passed maps a line to the line its
+        piece took from the transaction ahead, and the pieces of the lines
+        in ways_busy found no allowed way free."""
         snoopable = self.snoopable(cache, user)
+        passed = passed or {}
         data = bytearray()
         responses, outcomes = [], []
         for line, offset, size in pieces(address, length):
-            resp, outcome = self.io_read_line(port, line, snoopable, dram_error)
+            resp, outcome = self.io_read_line(port, line, snoopable, dram_error, passed.get(line),
+                                              line in ways_busy)
             responses.append(resp)
             outcomes.append(outcome)
             chunk = outcome.data if outcome.data is not None else bytes(LINE_BYTES)
