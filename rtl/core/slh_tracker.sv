@@ -1056,7 +1056,7 @@ module slh_tracker
         lookup_wait_q[e] <= waited(
             lookup_wait_q[e],
             lookup_req[e] && !lookup_grant[e] && lookup_req_ready_i,
-            lookup_grant[e] || (lookup_urgent[e] != lookup_urgent_q[e]) ||
+            !lookup_req[e] || lookup_grant[e] || (lookup_urgent[e] != lookup_urgent_q[e]) ||
                 (lookup_age[e] != lookup_age_q[e])
         );
         round_wait_q[e] <= waited(

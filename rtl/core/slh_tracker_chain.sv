@@ -118,8 +118,8 @@ module slh_tracker_chain
         wait_own_set[e][e] = 1'b0;
       end
 
-      // Entries on a victim line that have not passed the lookup wait for it.
-      // One still inside the pipeline gets a retry from the lookup.
+      // Entries on a victim line that have not passed the lookup wait for it. A
+      // lookup in the pipeline is retried, a request awaiting its grant withdrawn.
       if (new_bi && bi_hit_own[e] && !passed_i[e] && (answer_entry_i != entry_t'(e))) begin
         wait_bi_set[e][answer_entry_i] = 1'b1;
       end

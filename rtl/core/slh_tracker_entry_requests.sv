@@ -2,7 +2,8 @@
 //
 // Each port gets at most one request from the entry per cycle, chosen by a
 // fixed priority among the pending bits of the entry. A lookup request that
-// the pipeline did not take is offered again unchanged in the next cycle.
+// the pipeline did not take is offered again unchanged in the next cycle,
+// unless it is an access request and the entry was sent back meanwhile.
 `include "slh_assert.svh"
 
 module slh_tracker_entry_requests
@@ -97,21 +98,28 @@ module slh_tracker_entry_requests
 
   assign rewrite_drop = drop_need_i;
 
-  // A request the pipeline did not take is offered again unchanged, even if
-  // the entry was sent back to wait meanwhile. The lookup then retries it.
+  // A request the pipeline did not take is offered again unchanged. An
+  // access request is withdrawn instead once the entry has been sent back
+  // behind a new back-invalidation or SLC victim on its line, because the
+  // lookup retries only the lookups it accepted within RecentDepth of the
+  // victim's. The pipeline refuses requests only in its init walk, before
+  // any answer can send an entry back, so no stalled winner is withdrawn.
   logic         lookup_hold_q;
   lookup_kind_e lookup_hold_kind_q;
+  logic         hold_withdrawn;
   logic         pick_access;
   logic         pick_bi_lookup;
   logic         pick_rewrite;
   logic         pick_drop;
+
+  assign hold_withdrawn = lookup_hold_q && (lookup_hold_kind_q == LookupAccess) && !access_ready_i;
 
   always_comb begin
     pick_access = 1'b0;
     pick_bi_lookup = 1'b0;
     pick_rewrite = 1'b0;
     pick_drop = 1'b0;
-    if (lookup_hold_q) begin
+    if (lookup_hold_q && !hold_withdrawn) begin
       pick_access = lookup_hold_kind_q == LookupAccess;
       pick_bi_lookup = lookup_hold_kind_q == LookupSlcDirty;
       pick_rewrite = lookup_hold_kind_q == LookupFilterRewrite;
@@ -231,5 +239,7 @@ module slh_tracker_entry_requests
   assign persist_taken_o = persist_mem_i && mem_wr_grant_i && !bi_mem_i && !own_mem_i;
 
   `SLH_ASSERT(OneLookupKind, $onehot0({pick_access, pick_bi_lookup, pick_rewrite, pick_drop}))
+  `SLH_ASSERT(AccessOnlyWhenReady, pick_access |-> access_ready_i)
+  `SLH_COVER(HeldAccessWithdrawn, hold_withdrawn)
 
 endmodule
