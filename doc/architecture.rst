@@ -330,6 +330,20 @@ every SLC tag in parallel, and the tag store chooses a fill way for each
 filter way that could be the victim. The victim choice then only selects
 one of them, which keeps the compare and the fill choice off its path.
 
+An entry on a new filter victim line, or on a new dirty SLC victim line,
+that has not passed its lookup is sent back to wait for the victim's
+back-invalidation or victim read. The tracker learns of the victim only
+with the answer, three cycles after the evicting lookup entered, so the
+lookup itself compares the line of every lookup in stage 2 with the
+victims of the four lookups before it. A match is answered as a retry
+and writes neither array. That covers every lookup accepted up to the
+cycle after the answer. An entry that is still waiting for its grant then
+withdraws its request, because a grant in any later cycle would be past
+the compare. For example, a best-effort read of V that loses the lookup to
+four time-critical reads in a row, while the read just ahead of them
+evicts V, withdraws its request in the cycle after that read's answer and
+asks again once the back-invalidation of V has ended.
+
 Snoop engine
 ~~~~~~~~~~~~
 

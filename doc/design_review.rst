@@ -76,8 +76,10 @@ Findings on the plan
      - high
      - The back-invalidation goes behind the last entry on V that has passed
        lookup. An entry on V still in the lookup pipeline is sent back to
-       wait behind it.
-     - ``test_dr07_backinval_in_pipeline``
+       wait behind it, and one still waiting for its lookup grant withdraws
+       its request.
+     - ``test_dr07_backinval_in_pipeline``,
+       ``test_held_lookup_filter_victim``
    * - DR-8
      - A cluster misses the snoop contract. The requester got old DRAM data
        as UC while the late cluster still held UD. An answer that never came

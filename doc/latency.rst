@@ -515,7 +515,9 @@ comes ahead of it is counted in ``I(r)``.
      - ``K``
      - The entry on the line that is still inside the lookup pipeline when
        the back-invalidation is placed loses its lookup, 4 cycles. It then
-       waits for the back-invalidation like any entry behind it.
+       waits for the back-invalidation like any entry behind it. An entry
+       still waiting for its lookup grant withdraws its request and loses
+       no lookup.
    * - Hand-over on a chain
      - ``H``, ``B``
      - The next entry is released in the first cycle after the hand-over
