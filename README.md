@@ -184,8 +184,8 @@ with the plain `make mutants`.
 | Protocol models, with line passing and the back-invalidation pass | no error, each within five minutes | no error and every cover met in three runs each on 2 threads: the pipeline model 998,804 states in 69 to 131 s, the message model (four request kinds off) 2,833,509 states in 163 to 195 s; at a load average near 40 both run past the limit | `make model` |
 | Formal proofs | all proved | 11 tasks pass: 6 unbounded proofs (the memory port's with invariants at two queue lines, 96 s in the latest run) and 5 cover tasks; the tracker chain's proof and cover passed five times each after its clear-order property and new cover point | `make formal` |
 | Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 114 rows; of the 112 that CI runs, 108 killed, m39 and m67 proved equivalent by sby miters, m05 and m12 waived survivors; m115, m116 and m118 to m126 new this version, and m121 to m126 run only with the rows whose lines moved; m42 last proved equivalent by eqy on an earlier version, m27 again on this version's memory port (762 s) | `make mutants` |
-| Size of both builds at full size | reported, by unit | hn 852,939 cells and 88,329 registers, 65 macros, 19.247 mm²; pool 711,562 cells and 99,430 registers, 56 macros, 16.972 mm²; the table by unit in `syn/README.rst` is from a run before the tracker's area, victim read and return path changes (hn then 1,053,521 cells) | `make synth-flat-hn`, `make synth-flat-pool`, `make synth` (`syn/README.rst`) |
-| Synthesis of hn and pool at full size, 64 MHz | no negative setup slack at the slow and fast corners | met: hn +0.762 ns slow and +4.173 ns fast, pool +0.381 ns and +4.437 ns, every SRAM macro input within its 0.595 ns transition limit (worst 0.453 and 0.478 ns); hold is left to the layout (-0.63 ns) | `make synth-flat-hn`, `make synth-flat-pool` |
+| Size of both builds at full size | reported, by unit | hn 856,304 cells and 88,331 registers, 65 macros, 19.256 mm²; pool 712,415 cells and 99,431 registers, 56 macros, 16.985 mm²; the table by unit in `syn/README.rst` is from a run before the tracker's area, victim read and return path changes (hn then 1,053,521 cells) | `make synth-flat-hn`, `make synth-flat-pool`, `make synth` (`syn/README.rst`) |
+| Synthesis of hn and pool at full size, 64 MHz | no negative setup slack at the slow and fast corners | met: hn +0.493 ns slow and +4.401 ns fast, pool +0.441 ns and +4.195 ns, every SRAM macro input within its 0.595 ns transition limit (worst 0.472 and 0.452 ns); hold is left to the layout (-0.64 ns) | `make synth-flat-hn`, `make synth-flat-pool` |
 | Layout of hn at the layout sizes, 65 macros in nine rows | routed, timing met at both corners, no DRC | floorplan passes (repair ends at +0.007 ns); global placement stopped after 16 minutes with a routing estimate of 3.97 times capacity in the busiest 1%; no placement, route or GDS | `make pnr-floorplan`, `make pnr-place` |
 | Equivalence of the synthesized layout netlist of hn with the RTL | proved | not proved: no answer within 3,000 s, 29,105 compare points undecided (the routed netlist does not exist) | `make eq-synth EQ_BUDGET=3000` |
 | Netlist simulation of hn, one cluster and one AXI test, from X | scoreboard passes | both pass (`netlist_read_shared`, `netlist_io_coherent`, twice each, 3 to 14 minutes and up to 10 GB each); a fault planted in a netlist copy fails the scoreboard | `make netsim` |
