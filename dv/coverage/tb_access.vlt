@@ -29,6 +29,10 @@ public_flat_rw -module "slh_tracker_entry" -var "sv_claim"
 public_flat_rw -module "slh_tracker_entry" -var "clear_i"
 public_flat_rw -module "slh_tracker_entry" -var "pass_capture_q"
 
+// The class of an entry, which test_slc_clean_passed_line samples with the
+// entry state above to see its case reached
+public_flat_rw -module "slh_tracker_entry" -var "op_q"
+
 // Line passing that test_back_inval_late_void_pass samples to see its case reached
 public_flat_rw -module "slh_tracker_entry" -var "pass_have_q"
 public_flat_rw -module "slh_tracker_entry" -var "pass_void_i"
