@@ -103,11 +103,11 @@ class Scoreboard:
             self.commit(line)
 
     def commit(self, line):
+        """The home holds an IO write once it lands, also when it was merged
+        into a line whose value is still one of several."""
         observer, data, strobe = self.pending.pop(line)
         self.write(observer, line, merge_entry(self.current(line), data, strobe))
-        index = len(self.history[line]) - 1
-        if isinstance(self.history[line][index], bytes):
-            self.keep(line, index)
+        self.keep(line, len(self.history[line]) - 1)
 
     def settle(self, line, offset, data):
         """Place an in-flight IO write when a read shows its bytes."""
@@ -174,11 +174,13 @@ class Scoreboard:
     def drop(self, line, cause):
         """A dirty cluster copy was dropped without reaching the home, so the
         line's value is now the home's copy: a version the home received,
-        no older than the floor."""
+        no older than the floor. A received version that is still unsettled
+        (an IO write merged into the home's copy) adds each value it can
+        have."""
         versions = self.versions(line)
         floor = self.floor[line]
-        candidates = [(index, versions[index]) for index in sorted(self.received[line])
-                      if index >= floor and isinstance(versions[index], bytes)]
+        candidates = [(index, value) for index in sorted(self.received[line]) if index >= floor
+                      for value in values_of(versions[index])]
         self.write(cause, line, Unsettled(candidates, cause))
         self.drops += 1
 
