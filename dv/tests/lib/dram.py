@@ -107,6 +107,9 @@ class DramModel:
         # (cycle, ARID, line).
         self.hold_reads_until = 0
         self.ar_log = []
+        # With read_latency set, a callable giving each read the cycles from
+        # ARVALID to its last beat, as far as the reads ahead of it allow
+        self.read_latency = None
         self.checker = DramChecker(self)
         self.reset_state()
 
@@ -210,6 +213,8 @@ class DramModel:
             self.fail(f"read of unaligned address {address:#x}")
         line = line_of(address)
         self.ar_log.append((cycle, ident, line))
+        if getattr(self.env, "trace", False):
+            self.env.note(f"DRAM read of {line:#x} on ARID {ident}")
         since = max(self.ar_since, self.hold_reads_until)
         # Leave four beats of channel time for every read ahead of this one,
         # and for a later read that may hold the channel when this one is due.
@@ -225,6 +230,8 @@ class DramModel:
             start = None
         elif self.slowest:
             start = max(earliest, latest)
+        elif self.read_latency is not None:
+            start = min(max(earliest, since + self.read_latency() - 3), max(earliest, latest))
         resp = AxiResp.SLVERR if line in self.read_errors else AxiResp.OKAY
         self.reads.append(Read(ident, line, since, cycle, start, self.line(line), resp,
                                stalled=-self.stall_cycles, beat_resps=self.read_beat_resps.get(line)))
@@ -277,6 +284,8 @@ class DramModel:
             write.resp = self.write_error_resp
         write.data = bytes(old)
         self.write_log.append((cycle, write.line, write.data))
+        if getattr(self.env, "trace", False):
+            self.env.note(f"DRAM write of {write.line:#x} with {write.data[:8].hex()}..")
         latest = write.valid_since + self.write_limit - 1 - len(self.responses)
         write.due = self.rng.randint(cycle + 1, max(cycle + 1, latest))
         if self.slowest or self.late_writes:
