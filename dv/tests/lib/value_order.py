@@ -4,12 +4,14 @@ import random
 from collections import Counter
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Event
 
 from model.encodings import (
-    LINE_BYTES, VALID_DATA_STATES, WRITE_REQUESTS, AxiResp, Err, Req, Snp, State, address_of, tagged_line,
+    DIRTY_STATES, LINE_BYTES, VALID_DATA_STATES, WRITE_REQUESTS, AxiResp, Err, Req, Snp, State, address_of,
+    tagged_line,
 )
 from model.maint_model import BY_ADDRESS, MaintOp
+from model.scoreboard import CoherenceError
 
 from .cluster_agent import SNOOP_CONTRACT, SnoopPlan
 from .maint import DONE, ERROR, Maintenance, by_address, region_walk, way_walk
@@ -224,22 +226,27 @@ class OrderTraffic(ClusterTraffic):
         return self.stall is not None and self.stall.owes(line)
 
     async def step(self, line):
+        await self.send(line, self.choose(self.agent.state(line)))
+
+    async def send(self, line, choice, issued=None):
+        """A store, a drop or one request on a line the cluster has no
+        request for. issued(txn) is called once the request is queued.
+        Returns the finished request, or None if nothing was sent."""
         agent, gate = self.agent, self.values.gate
         state = agent.state(line)
-        choice = self.choose(state)
         if choice == "store":
             agent.store(line, self.value(line))
-            return
+            return None
         if choice == "drop":
             agent.silent_evict(line)
-            return
+            return None
         if self.stalled(line):
-            return
+            return None
         if choice == Req.MAKE_UNIQUE and line in self.env.scoreboard.pending:
             choice = Req.READ_UNIQUE
         kind = ROUND_KIND.get(choice)
         if kind is not None and not gate.free(kind, [line]):
-            return
+            return None
         if kind is not None:
             gate.take(kind, [line])
         try:
@@ -251,12 +258,15 @@ class OrderTraffic(ClusterTraffic):
                     self.requests += 1
                     await victim.finished.wait()
                 if self.env.reset_count != resets:
-                    return
+                    return None
             store = self.value(line) if choice in STORING else None
             self.requests += 1
             self.sent[choice] += 1
             txn = agent.request(choice, line, store=store)
+            if issued is not None:
+                issued(txn)
             await txn.finished.wait()
+            return txn
         finally:
             if kind is not None:
                 gate.release(kind, [line])
@@ -373,6 +383,7 @@ async def read_home(env, port, line, offset=0, length=LINE_BYTES):
     if int(result.resp) != AxiResp.OKAY:
         env.fail(f"io{port} non-snoopable read of {line:#x} answered {int(result.resp)}")
     env.scoreboard.home_read(f"io{port} non-snoopable", line, offset, result.data, floor)
+    return result
 
 
 class EngineCommands:
@@ -382,30 +393,37 @@ class EngineCommands:
     because the engine does not tell which of its lines timed out, and
     that decides whether the dirty data is dropped."""
 
-    def __init__(self, env, values, rows, region, seed, gap=(0, 300)):
+    def __init__(self, env, values, rows, region, seed, gap=(0, 300), regions=None, way_masks=None, weights=None):
         self.env = env
         self.values = values
         self.rows = rows
         self.region = region
         self.rng = random.Random(seed)
         self.gap = gap
+        self.regions = regions
+        self.way_masks = way_masks
+        self.weights = weights
         self.maint = Maintenance(env)
         self.armed = False
         self.done = Counter()
         self.errors = 0
+        self.history = []
 
     def choose(self, invalidate):
         rng = self.rng
         ops = list(MaintOp) if invalidate else [op for op in MaintOp if op != MaintOp.INVALIDATE]
-        op = rng.choice(ops + list(BY_ADDRESS))
+        if self.weights is None:
+            op = rng.choice(ops + list(BY_ADDRESS))
+        else:
+            op = rng.choices(ops, [self.weights[op] for op in ops])[0]
         if op in BY_ADDRESS:
             row = rng.choice(self.rows)
             first = rng.randrange(len(row))
             last = rng.randrange(first, len(row))
             return by_address(op, row[first], row[last]), row[first:last + 1]
         if op in (MaintOp.SLC_CLEAN_REGION, MaintOp.SLC_CLEAN_INVALID_REGION):
-            return region_walk(op, self.region), []
-        return way_walk(op, rng.randrange(1, 256)), []
+            return region_walk(op, self.region if self.regions is None else rng.choice(self.regions)), []
+        return way_walk(op, rng.randrange(1, 256) if self.way_masks is None else rng.choice(self.way_masks)), []
 
     async def run(self, until, invalidate, errors_allowed):
         env, maint, gate = self.env, self.maint, self.values.gate
@@ -445,4 +463,361 @@ class EngineCommands:
                 env.fail(f"{what} ended with status {status:#x} and {errors} failed line operations")
             self.errors += errors
             self.done[MaintOp(command.op).name] += 1
+            self.history.append((env.cycle, command))
             await env.cycles(self.rng.randint(*self.gap))
+
+
+# Episodes on SLC sets whose allowed ways are kept pending
+
+# Transactions on a line, and the reads sent a few cycles behind them
+LEADERS = [("ReadUnique", 20), ("ReadShared", 10), ("snoopable read", 12), ("write-back", 12),
+           ("MakeUnique", 8), ("clean", 8), ("CleanUnique", 6), ("AXI write", 10), ("non-snoopable read", 6),
+           ("CleanInvalid", 4)]
+FOLLOWERS = [("ReadShared", 20), ("ReadUnique", 15), ("CleanUnique", 10), ("snoopable read", 25),
+             ("non-snoopable read", 30)]
+CLEANS = (Req.CLEAN_SHARED, Req.CLEAN_OUTER, Req.CLEAN_PHYSICAL)
+# DRAM read latency from ARVALID to the last beat, in cycles
+READ_LATENCY = [((4, 12), 20), ((4, 40), 40), ((28, 40), 40)]
+# SLC walks that drop clean ways
+SLC_DROPPING = (MaintOp.SLC_CLEAN_INVALID_REGION, MaintOp.SLC_CLEAN_INVALID_WAYS)
+
+
+def pick(rng, options):
+    return rng.choices([choice for choice, _ in options], [weight for _, weight in options])[0]
+
+
+def dram_latency(seed):
+    """Read latencies that keep some fills pending for most of the limit."""
+    rng = random.Random(seed)
+
+    def latency():
+        low, high = pick(rng, READ_LATENCY)
+        return rng.randint(low, high)
+    return latency
+
+
+class PendingWays:
+    """Episodes on lanes of lines that share one SLC set, in regions that
+    may fill only one or two of its ways. In each episode a cluster takes
+    the target line dirty, reads of other lines of the set take the allowed
+    ways and keep them pending on DRAM, and a transaction on the target is
+    followed within a few cycles by reads of every kind. Then, at random,
+    a MakeInvalid or a CleanInvalid, reads, a fill that evicts the target's
+    way, and reads again. The lanes run at once, beside the engine.
+
+    A non-snoopable read that starts while no cluster holds its line dirty
+    or has a request for it, and no AXI access or invalidate of the line is
+    in flight, must show the newest version, because the home then holds
+    it. Other non-snoopable reads are checked against the home's copy."""
+
+    def __init__(self, env, values, lanes, seed, engine=None):
+        self.env = env
+        self.values = values
+        self.lanes = lanes
+        self.rng = random.Random(seed)
+        self.engine = engine
+        lines = [line for lane in lanes for line in lane]
+        self.sets = env.model.slc.sets
+        self.clusters = [OrderTraffic(env, cluster, lines, values, seed + 1 + cluster)
+                         for cluster in range(len(env.clusters))]
+        self.ports = [OrderIo(env, port, lines, [], values, seed + 5 + port) for port in range(len(env.ports))]
+        self.io_busy = Counter()
+        self.leaders = Counter()
+        self.followers = Counter()
+        self.reads = Counter()
+        self.cases = Counter()
+        self.sightings = {}
+        env.response_listeners.append(self.answered)
+
+    def answered(self, cluster, txn):
+        if txn.err != Err.OKAY:
+            self.env.fail(f"cluster {cluster} {txn.opcode.name} of {txn.line:#x} answered {txn.err.name}")
+
+    async def run(self, until):
+        tasks = [cocotb.start_soon(self.lane(lane, until)) for lane in self.lanes]
+        for task in tasks:
+            await task
+
+    async def lane(self, lines, until):
+        env, rng = self.env, self.rng
+        while env.cycle < until:
+            await self.episode(lines)
+            await env.cycles(rng.randint(0, 40))
+
+    # Who may send what
+
+    def cluster_for(self, line, states):
+        env = self.env
+        choices = [cluster for cluster, agent in enumerate(env.clusters) if not agent.line_busy(line)
+                   and line not in self.clusters[cluster].claimed and agent.state(line) in states]
+        return self.rng.choice(choices) if choices else None
+
+    def dirty_owner(self, line):
+        return next((agent.index for agent in self.env.clusters if agent.state(line) in DIRTY_STATES), None)
+
+    def at_rest(self, line):
+        env = self.env
+        if self.io_busy[line] or line in env.scoreboard.pending:
+            return False
+        if self.values.gate.held[DROPPING][line] or self.values.invalidating[line]:
+            return False
+        return not any(agent.line_busy(line) or agent.state(line) in DIRTY_STATES for agent in env.clusters)
+
+    # Requests
+
+    async def cluster_send(self, cluster, line, choice, on_pins=None):
+        """One cluster request. on_pins is set once it is on the pins, or
+        once it is known that nothing goes out."""
+        traffic = self.clusters[cluster]
+        traffic.claimed.add(line)
+        txn = None
+
+        def issued(request):
+            if on_pins is not None:
+                cocotb.start_soon(self.mark_on_pins(request, on_pins))
+        try:
+            txn = await traffic.send(line, choice, issued=issued)
+        finally:
+            traffic.claimed.discard(line)
+            if on_pins is not None and txn is None:
+                on_pins.set()
+        return txn
+
+    async def mark_on_pins(self, txn, on_pins):
+        while txn.issue_cycle is None and not txn.finished.is_set():
+            await ClockCycles(self.env.clock, 1)
+        on_pins.set()
+
+    async def cluster_read(self, line, choice, on_pins=None):
+        """ReadShared from I, ReadUnique from I or SC, CleanUnique from SC
+        or SD, and afterwards a clean copy dropped at times."""
+        states = {Req.READ_SHARED: (State.I,), Req.READ_UNIQUE: (State.I, State.SC),
+                  Req.CLEAN_UNIQUE: (State.SC, State.SD)}[choice]
+        cluster = self.cluster_for(line, states)
+        if cluster is None:
+            if on_pins is not None:
+                on_pins.set()
+            return None
+        start = self.env.cycle
+        txn = await self.cluster_send(cluster, line, choice, on_pins)
+        if txn is None or txn.cancelled:
+            return None
+        if choice == Req.CLEAN_UNIQUE and txn.with_data:
+            self.cases["CleanUnique answered with data"] += 1
+        if txn.with_data and choice == Req.READ_SHARED:
+            self.sighted(line, txn.data, start, "cluster")
+        agent = self.env.clusters[cluster]
+        if agent.state(line) in (State.SC, State.UC) and not agent.line_busy(line) and \
+                line not in self.clusters[cluster].claimed and self.rng.random() < 0.5:
+            agent.silent_evict(line)
+        return txn
+
+    async def io_read(self, line, snoop, whole=False, on_pins=None):
+        env, rng = self.env, self.rng
+        free = [port for port in self.ports if line not in port.busy]
+        if not free:
+            if on_pins is not None:
+                on_pins.set()
+            return None
+        port = rng.choice(free)
+        offset, length = 0, LINE_BYTES
+        if not whole and rng.random() < 0.25:
+            offset = rng.randrange(LINE_BYTES)
+            length = rng.randint(1, LINE_BYTES - offset)
+        rest = not snoop and self.at_rest(line)
+        since = len(env.scoreboard.versions(line)) - 1
+        port.busy.add(line)
+        self.io_busy[line] += 1
+        if on_pins is not None:
+            on_pins.set()
+        start = env.cycle
+        kind = "snoopable read" if snoop else "non-snoopable read at rest" if rest else "non-snoopable read"
+        env.note(f"{port.port.name} {kind} of {line:#x} bytes {offset}..{offset + length - 1}, newest version {since}")
+        try:
+            if snoop or rest:
+                result = await port.port.read(address_of(line) + offset, length, snoop=snoop, check=snoop)
+                port.check_response(f"read of {line:#x}", int(result.resp), snoop, bytes(result.data))
+                if rest:
+                    self.read_at_rest(port.port.name, line, offset, bytes(result.data), since)
+            else:
+                result = await read_home(env, port.index, line, offset, length)
+        finally:
+            port.busy.discard(line)
+            self.io_busy[line] -= 1
+        env.note(f"{port.port.name} {kind} of {line:#x} answered {bytes(result.data)[:8].hex()}..")
+        self.reads[kind] += 1
+        if length == LINE_BYTES:
+            self.sighted(line, bytes(result.data), start, "at rest" if rest else "AXI")
+        return result
+
+    def read_at_rest(self, observer, line, offset, data, since):
+        try:
+            self.env.scoreboard.read_part(observer, line, offset, data, since=since)
+        except CoherenceError as error:
+            scoreboard = self.env.scoreboard
+            writers = ", ".join(f"{index} {scoreboard.writers[line][index]}"
+                                for index in range(max(0, since - 4), len(scoreboard.versions(line))))
+            self.env.fail(f"non-snoopable read of {line:#x} started with no dirty copy or request of the line "
+                          f"in any cluster: {error} (versions {writers}, home floor {scoreboard.floor[line]})")
+
+    async def io_write(self, line, on_pins=None):
+        env, rng = self.env, self.rng
+        free = [port for port in self.ports if line not in port.busy]
+        port = rng.choice(free) if free else None
+        if port is None or not port.may_write(line):
+            if on_pins is not None:
+                on_pins.set()
+            return False
+        offset, length = 0, LINE_BYTES
+        if rng.random() < 0.4:
+            offset = rng.randrange(LINE_BYTES)
+            length = rng.randint(1, LINE_BYTES - offset)
+        port.busy.add(line)
+        self.io_busy[line] += 1
+        if on_pins is not None:
+            on_pins.set()
+        try:
+            await port.write(line, offset, length, True, True)
+        finally:
+            port.busy.discard(line)
+            self.io_busy[line] -= 1
+        return True
+
+    # One episode
+
+    async def episode(self, lines):
+        env, rng = self.env, self.rng
+        target = rng.choice(lines)
+        others = [line for line in lines if line != target]
+        tasks = []
+
+        # A dirty owner, and at times a sharer beside it
+        if rng.random() < 0.85 and self.dirty_owner(target) is None:
+            await self.cluster_read(target, Req.READ_UNIQUE)
+        if rng.random() < 0.3:
+            await self.cluster_read(target, Req.READ_SHARED)
+
+        # Reads of other lines of the set, which take the allowed ways
+        for _ in range(pick(rng, [(0, 15), (1, 40), (2, 30), (3, 15)])):
+            tasks.append(cocotb.start_soon(self.fill(rng.choice(others))))
+            await env.cycles(rng.randint(0, 8))
+        await env.cycles(rng.randint(0, 40))
+
+        # A transaction on the target and reads close behind it
+        on_pins = Event()
+        tasks.append(cocotb.start_soon(self.lead(target, on_pins)))
+        await on_pins.wait()
+        for _ in range(pick(rng, [(1, 50), (2, 35), (3, 15)])):
+            await env.cycles(rng.randint(0, 10))
+            tasks.append(cocotb.start_soon(self.follow(target)))
+        for task in tasks:
+            await task
+
+        # Drop the dirty data, read, evict the SLC way, read again
+        chance = rng.random()
+        if chance < 0.6:
+            cluster = self.cluster_for(target, (State.I,))
+            if cluster is not None:
+                await self.cluster_send(cluster, target, Req.MAKE_INVALID)
+        elif chance < 0.7:
+            cluster = self.cluster_for(target, (State.I,))
+            if cluster is not None:
+                await self.cluster_send(cluster, target, Req.CLEAN_INVALID)
+        for _ in range(rng.randint(0, 2)):
+            await self.observe(target)
+        if rng.random() < 0.6:
+            await self.fill(rng.choice(others))
+        for _ in range(rng.randint(1, 2)):
+            await self.observe(target)
+
+    async def fill(self, line):
+        kind = pick(self.rng, [("snoopable read", 35), ("non-snoopable read", 45), ("ReadShared", 20)])
+        if kind == "ReadShared":
+            await self.cluster_read(line, Req.READ_SHARED)
+        else:
+            await self.io_read(line, kind == "snoopable read", whole=True)
+
+    async def observe(self, line):
+        kind = pick(self.rng, [("ReadShared", 30), ("snoopable read", 20), ("non-snoopable read", 50)])
+        if kind == "ReadShared":
+            await self.cluster_read(line, Req.READ_SHARED)
+        else:
+            await self.io_read(line, kind == "snoopable read")
+
+    async def lead(self, line, on_pins):
+        rng = self.rng
+        kind = pick(rng, LEADERS)
+        self.leaders[kind] += 1
+        if kind == "ReadUnique":
+            await self.cluster_read(line, Req.READ_UNIQUE, on_pins)
+        elif kind == "ReadShared":
+            await self.cluster_read(line, Req.READ_SHARED, on_pins)
+        elif kind == "CleanUnique":
+            await self.cluster_read(line, Req.CLEAN_UNIQUE, on_pins)
+        elif kind in ("snoopable read", "non-snoopable read"):
+            await self.io_read(line, kind == "snoopable read", on_pins=on_pins)
+        elif kind == "AXI write":
+            await self.io_write(line, on_pins)
+        else:
+            choice, states = {
+                "write-back": (rng.choice((Req.WRITE_BACK_FULL, Req.WRITE_CLEAN_FULL)), (State.UD, State.SD)),
+                "MakeUnique": (Req.MAKE_UNIQUE, (State.I, State.SC)),
+                "clean": (rng.choice(CLEANS), (State.I, State.SC)),
+                "CleanInvalid": (Req.CLEAN_INVALID, (State.I,)),
+            }[kind]
+            cluster = self.cluster_for(line, states)
+            if cluster is None:
+                on_pins.set()
+                return
+            await self.cluster_send(cluster, line, choice, on_pins)
+
+    async def follow(self, line):
+        kind = pick(self.rng, FOLLOWERS)
+        self.followers[kind] += 1
+        if kind in ("snoopable read", "non-snoopable read"):
+            await self.io_read(line, kind == "snoopable read")
+        else:
+            choice = {"ReadShared": Req.READ_SHARED, "ReadUnique": Req.READ_UNIQUE,
+                      "CleanUnique": Req.CLEAN_UNIQUE}[kind]
+            await self.cluster_read(line, choice)
+
+    # The case at the pins: an AXI read that shows a cluster's data that
+    # DRAM lacks, with no DRAM read of the line, then a non-snoopable read
+    # at rest that shows it again with no DRAM read, so the home held it,
+    # and then a read after a fill of the set or an SLC walk that drops
+    # clean ways
+
+    def dram_read_since(self, start, match):
+        for cycle, _, line in reversed(self.env.dram.ar_log):
+            if cycle < start:
+                return False
+            if match(line):
+                return True
+        return False
+
+    def way_may_have_gone(self, line, since):
+        walked = self.engine is not None and any(end > since and command.op in SLC_DROPPING
+                                                 for end, command in self.engine.history[-4:])
+        return walked or self.dram_read_since(
+            since, lambda other: other != line and other % self.sets == line % self.sets)
+
+    def sighted(self, line, data, start, how):
+        env = self.env
+        scoreboard = env.scoreboard
+        stage, value, cycle = self.sightings.get(line, (None, None, None))
+        if stage == "held" and self.way_may_have_gone(line, cycle):
+            self.cases["read after the way could go"] += 1
+            del self.sightings[line]
+            stage = None
+        # The version after a dropped copy repeats the bytes of the home's
+        # copy, so any version with these bytes may name the cluster
+        stored = any(entry == data and str(writer).startswith("cluster")
+                     for entry, writer in zip(scoreboard.versions(line), scoreboard.writers[line]))
+        if not stored or env.dram.line(line) == data or self.dram_read_since(start, lambda other: other == line):
+            return
+        if how == "AXI" and stage != "held" and value != data:
+            self.cases["cluster data DRAM lacks, no DRAM read"] += 1
+            self.sightings[line] = ("passed", data, env.cycle)
+        elif how == "at rest" and stage == "passed" and value == data:
+            self.cases["held by the home afterwards"] += 1
+            self.sightings[line] = ("held", data, env.cycle)
