@@ -178,9 +178,9 @@ with the plain `make mutants`.
 | Pool port holding its own and all seven pool tracker entries | reached | DRAM reads of all eight entries outstanding in one cycle, with the DRAM model at 80-cycle reads (at 40 cycles six, because one piece is admitted per slot and chained pieces now take their line from the entry ahead) | `make test` (`test_axi_pool_eight_entries`) |
 | Admission against an independent model of the schedule, both builds | no difference | none, three seeds each | `make test` (`test_adm_slots*`, `test_adm_round_robin*`, `test_adm_pool_slots*`, `test_adm_edges`, `test_adm_busy_errors`) |
 | Counters and the latency count from a start near their top | saturate, reads never half updated | every counter saturates and clears as specified, and a 65,636-cycle read is kept as 65535 and counted over its bound | `make test` (`test_adm_saturation`, `test_adm_pool_saturation`, `test_max_latency_top`) |
-| Per-line coherence order under random traffic of every class, AXI reads and writes of both kinds, engine commands and late snoop answers | no CoRR or CoWW violation, final image equal | none in the three listed seeds; 12 further seeds at full size and 8 at the layout sizes also passed once each | `make test` (`test_value_order_random` and its seeds) |
-| Regression | all pass | 276 pass, 0 fail, and one listed known issue fails (`test_latency_target`, the missed latency target) | `make test` |
-| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | 99.4% of lines and 99.2% of branches, every unit at least 90.0% (`slh_tracker_entry_outcome` branches at 90.0%, `slh_tracker_entry_back_inval` at 91.7%); 77 of 79 cover points, the two not hit listed with their reasons in `dv/coverage/run.py` (`ReturnsOfBothClassesWait`, `LogBeforeReuse`), and `SlcWriteWaitsForWritesAhead` and `ReusedWhileAheadClaims` reached only outside the DRAM write contract | `make coverage` |
+| Per-line coherence order under random traffic of every class, AXI reads and writes of both kinds, engine commands and late snoop answers | no CoRR or CoWW violation, final image equal | none in the four listed seeds (one at the layout sizes); seeds 3 to 12 at both sizes also passed once each; on SLC sets whose allowed ways are pending, none in the three listed seeds | `make test` (`test_value_order_random`, `test_value_order_ways` and their seeds) |
+| Regression | all pass | 288 pass, 0 fail, and one listed known issue fails (`test_latency_target`, the missed latency target) | `make test` |
+| Line and branch coverage of the RTL (hn tests) | 90% in every unit, every cover point | 99.4% of lines and 99.3% of branches, every unit at least 90.0% (`slh_tracker_entry_outcome` branches at 90.0%, `slh_tracker_entry_back_inval` at 91.7%); 80 of 82 cover points, the two not hit listed with their reasons in `dv/coverage/run.py` (`ReturnsOfBothClassesWait`, `LogBeforeReuse`), and `SlcWriteWaitsForWritesAhead` and `ReusedWhileAheadClaims` reached only outside the DRAM write contract | `make coverage` |
 | Protocol models, with line passing and the back-invalidation pass | no error, each within five minutes | no error and every cover met in three runs each on 2 threads: the pipeline model 998,804 states in 69 to 131 s, the message model (four request kinds off) 2,833,509 states in 163 to 195 s; at a load average near 40 both run past the limit | `make model` |
 | Formal proofs | all proved | 11 tasks pass: 6 unbounded proofs (the memory port's with invariants at two queue lines, 96 s in the latest run) and 5 cover tasks; the tracker chain's proof and cover passed five times each after its clear-order property and new cover point | `make formal` |
 | Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 114 rows; of the 112 that CI runs, 108 killed, m39 and m67 proved equivalent by sby miters, m05 and m12 waived survivors; m115, m116 and m118 to m126 new this version, and m121 to m126 run only with the rows whose lines moved; m42 last proved equivalent by eqy on an earlier version, m27 again on this version's memory port (762 s) | `make mutants` |
