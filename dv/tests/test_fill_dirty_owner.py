@@ -4,7 +4,7 @@ import cocotb
 
 from lib.chain_cases import at_cycle, expect_no_timeouts
 from lib.maint import Maintenance, way_walk
-from lib.steps import best_effort_line, cluster_step, expect_equal, expect_outcome, final_image, own_snoops, \
+from lib.steps import best_effort_line, cluster_step, expect_equal, expect_outcome, final_image, \
     start
 from model.encodings import LINE_BYTES, AxiResp, Req, Snp, address_of, tagged_line
 from model.home_model import worst_response
@@ -111,22 +111,7 @@ async def trial(env, maint, kind, line, offset, sequence):
 
     # Read, evict, clean and invalidate the SLC, read again
     before = await dram_read_step(env, LATE_READER, Req.READ_SHARED, line, f"{what}: ReadShared before the clean")
-    await cluster_step(env, LATE_READER, Req.EVICT, line)
-    await maint.run_checked(CLEAN_ALL, check_dram=False)
-    reads = env.dram.reads_by_line.get(line, 0)
-    start_cycle = env.cycle
-    after = await env.clusters[DROPPER].run_request(Req.READ_SHARED, line)
-    expect_equal(env, f"{what}: ReadShared after the SLC clean, against the one before it",
-                 after.data, before.data)
-    outcome = env.model.cluster_request(DROPPER, Req.READ_SHARED, line)
-    expect_outcome(env, f"{what}: ReadShared after the clean", after, outcome)
-    expect_equal(env, f"{what}: snoops of the ReadShared after the clean",
-                 own_snoops(env, start_cycle, after.end_cycle, line), outcome.snoops)
-    expect_equal(env, f"{what}: ReadShared after the clean went to DRAM",
-                 env.dram.reads_by_line.get(line, 0) != reads, outcome.dram_read)
-    await env.cycles(100)
-    expect_equal(env, f"{what}: DRAM after the clean", env.dram.line(line), env.model.dram_line(line))
-    env.check_copies_against_model([line])
+    await maint.read_after_clean(CLEAN_ALL, LATE_READER, DROPPER, line, before, what)
 
     # Back in the scoreboard, at the value the home now holds
     env.unchecked.discard(line)

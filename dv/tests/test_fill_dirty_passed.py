@@ -221,22 +221,7 @@ class Trial:
                      f"{(unique_busy, passed_busy)}, {'built' if self.built else 'not built'}")
 
         # Evict, clean and invalidate the SLC, read again
-        await cluster_step(env, LATE_READER, Req.EVICT, line)
-        await self.maint.run_checked(CLEAN_ALL, check_dram=False)
-        reads = env.dram.reads_by_line.get(line, 0)
-        after_start = env.cycle
-        after = await env.clusters[DROPPER].run_request(Req.READ_SHARED, line)
-        expect_equal(env, f"{self.what}: ReadShared after the SLC clean, against the one before it",
-                     after.data, before.data)
-        outcome = env.model.cluster_request(DROPPER, Req.READ_SHARED, line)
-        expect_outcome(env, f"{self.what}: ReadShared after the clean", after, outcome)
-        expect_equal(env, f"{self.what}: snoops of the ReadShared after the clean",
-                     own_snoops(env, after_start, after.end_cycle, line), outcome.snoops)
-        expect_equal(env, f"{self.what}: ReadShared after the clean went to DRAM",
-                     env.dram.reads_by_line.get(line, 0) != reads, outcome.dram_read)
-        await env.cycles(100)
-        expect_equal(env, f"{self.what}: DRAM after the clean", env.dram.line(line), env.model.dram_line(line))
-        env.check_copies_against_model([line])
+        await self.maint.read_after_clean(CLEAN_ALL, LATE_READER, DROPPER, line, before, self.what)
 
         env.track_again(line)
         env.state_changed(DROPPER, line)

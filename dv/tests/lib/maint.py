@@ -9,7 +9,7 @@ from model.maint_model import Command, MaintModel, MaintOp
 
 from .bounds import line_bound, reset_table
 from .registers import CLUSTERS, IRQ_ENABLE, IRQ_STATUS, STATUS, RegionSetting
-from .steps import expect_equal, own_snoops
+from .steps import cluster_step, expect_equal, expect_outcome, own_snoops
 from .traffic import ClusterTraffic
 
 MAINT_OP = 0xC00
@@ -168,6 +168,28 @@ class Maintenance:
         return lines, errors, low, high
 
     # A command alone on its lines, checked line by line
+
+    async def read_after_clean(self, walk, evictor, reader, line, before, what):
+        """Evict the evictor's copy, run an SLC clean and invalidate walk,
+        and read the line again. The read must return the data of the read
+        before the walk and match the model, and DRAM must match the model."""
+        env = self.env
+        await cluster_step(env, evictor, Req.EVICT, line)
+        await self.run_checked(walk, check_dram=False)
+        reads = env.dram.reads_by_line.get(line, 0)
+        start_cycle = env.cycle
+        after = await env.clusters[reader].run_request(Req.READ_SHARED, line)
+        expect_equal(env, f"{what}: ReadShared after the SLC clean, against the one before it",
+                     after.data, before.data)
+        outcome = env.model.cluster_request(reader, Req.READ_SHARED, line)
+        expect_outcome(env, f"{what}: ReadShared after the clean", after, outcome)
+        expect_equal(env, f"{what}: snoops of the ReadShared after the clean",
+                     own_snoops(env, start_cycle, after.end_cycle, line), outcome.snoops)
+        expect_equal(env, f"{what}: ReadShared after the clean went to DRAM",
+                     env.dram.reads_by_line.get(line, 0) != reads, outcome.dram_read)
+        await env.cycles(100)
+        expect_equal(env, f"{what}: DRAM after the clean", env.dram.line(line), env.model.dram_line(line))
+        env.check_copies_against_model([line])
 
     async def run_checked(self, command, dram_errors=(), check_dram=True, late=None):
         """Run one command with no other traffic and compare everything the
