@@ -35,11 +35,13 @@ module slh_maint
     input  logic     adm_pop_i,
 
     // Completions, and DRAM write responses of clean to physical storage
-    input logic       rsp_valid_i,
-    input home_rsp_t  rsp_i,
-    input logic       write_done_valid_i,
-    input line_addr_t write_done_line_i,
-    input resp_err_e  write_done_err_i,
+    input logic                        rsp_valid_i,
+    input home_rsp_t                   rsp_i,
+    input logic                        write_done_valid_i,
+    input entry_t                      write_done_entry_i,
+    input line_addr_t                  write_done_line_i,
+    input resp_err_e                   write_done_err_i,
+    input requester_t [NumEntries-1:0] txn_requester_i,
 
     // SLC tag walk
     output logic                           walk_req_o,
@@ -187,9 +189,16 @@ module slh_maint
     end
   end
 
+  // Only clean to physical storage asks for its write response, and we keep
+  // one line operation per line, so the line names the row.
+  logic write_done_own;
+
+  assign write_done_own = write_done_valid_i &&
+      (txn_requester_i[write_done_entry_i] == requester_t'(MaintRequester));
+
   always_comb begin
     for (int unsigned row = 0; row < Rows; row++) begin
-      write_error_match[row] = write_done_valid_i && (write_done_err_i != ErrOkay) &&
+      write_error_match[row] = write_done_own && (write_done_err_i != ErrOkay) &&
           row_valid_q[row] && (row_line_q[row] == write_done_line_i);
     end
   end

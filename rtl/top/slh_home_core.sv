@@ -585,13 +585,6 @@ module slh_home_core
   );
 
   // Maintenance engine
-  // Only clean to physical storage asks for its write response, and the
-  // engine keeps one line operation per line, so the line names the row.
-  logic maint_write_done;
-
-  assign maint_write_done = mem_wr_done_valid &&
-      (txn_requester[mem_wr_done.entry] == requester_t'(MaintRequester));
-
   slh_maint #(
       .Build (Build),
       .SlcKib(SlcKib)
@@ -610,9 +603,11 @@ module slh_home_core
       .adm_pop_i         (adm_pop[MaintRequester]),
       .rsp_valid_i       (port_rsp_valid[MaintRequester]),
       .rsp_i             (port_rsp[MaintRequester]),
-      .write_done_valid_i(maint_write_done),
+      .write_done_valid_i(mem_wr_done_valid),
+      .write_done_entry_i(mem_wr_done.entry),
       .write_done_line_i (mem_wr_done.line),
       .write_done_err_i  (mem_wr_done.err),
+      .txn_requester_i   (txn_requester),
       .walk_req_o        (walk_req),
       .walk_set_o        (walk_set),
       .walk_ready_i      (walk_ready),
