@@ -239,50 +239,73 @@ tool-versions:
 	@verilator --version
 	@slang --version
 
-# Layout of hn at the layout sizes in the stock flow, stage by stage. PNR_DIR
-# can point outside the repository, and PNR_CORES sets the router's threads.
-# make pnr-STAGE runs the flow up to one stage (floorplan, place, cts, grt,
-# route or finish) and keeps what earlier runs left.
-FLOW_HOME  ?= /opt/orfs/flow
-PNR_DIR    ?= $(BUILD_DIR)/pnr
-PNR_CORES  ?= $(JOBS)
-PNR_STAGES := synth floorplan place cts grt route finish
-PNR_WORK    = $(abspath $(PNR_DIR))
-PNR_NETLIST = $(PNR_WORK)/synth/$(TOP_hn).v
-PNR_RESULTS = $(PNR_WORK)/results/$(PLATFORM)/hn/base
-RTL_FILES  := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+# Layout, unit by unit (pnr/units.mk), in the stock flow. Each unit is
+# synthesized alone and taken through the flow's stages one after the other,
+# and read_layout.py then checks every unit. PNR_DIR can point outside the
+# repository. PNR_PARALLEL units run at once, each with PNR_CORES threads.
+# make pnr-<unit> lays out one unit.
+FLOW_HOME    ?= /opt/orfs/flow
+PNR_DIR      ?= $(BUILD_DIR)/pnr
+PNR_PARALLEL ?= 4
+PNR_CORES    ?= 2
+PNR_STAGES   := synth floorplan place cts grt route finish
+PNR_WORK      = $(abspath $(PNR_DIR))
+RTL_FILES    := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+
+include pnr/units.mk
+
+unit_module  = $(word 1,$(UNIT_$(1)))
+unit_netlist = $(PNR_WORK)/$(1)/synth/$(call unit_module,$(1)).v
+unit_results = $(PNR_WORK)/$(1)/results/$(PLATFORM)/$(1)/base
 
 # The flow takes the netlist as it is. Its own synthesis outputs are marked
 # old after its synth stage, or every call would start again from there, so
-# a stage first hands the flow a netlist that has changed since.
+# a unit first hands the flow a netlist or settings that have changed since,
+# which starts it again from the floorplan. The flow runs its stages one at a
+# time, because under a parallel make it looks for files that an earlier step
+# of the same stage has not yet written.
 define layout_stage
-$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
-  WORK_HOME=$(PNR_WORK) SYNTH_NETLIST_FILES=$(PNR_NETLIST) OPENROAD_EXE=$(LAYOUT_EXE) \
-  NUM_CORES=$(PNR_CORES) \
-  $(if $(filter-out synth,$(1)),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc) $(1)
+MAKEFLAGS= $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
+  PNR_UNIT=$(1) WORK_HOME=$(PNR_WORK)/$(1) SYNTH_NETLIST_FILES=$(call unit_netlist,$(1)) \
+  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) \
+  $(if $(filter-out synth,$(2)),-o $(call unit_results,$(1))/1_2_yosys.v -o $(call unit_results,$(1))/1_2_yosys.sdc) $(2)
 endef
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_STAGES))
-pnr: $(PNR_NETLIST)
-	@for stage in $(PNR_STAGES); do $(MAKE) --no-print-directory pnr-$$stage; done
-	$(PYTHON) pnr/read_layout.py $(PNR_WORK)
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+pnr:
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-,$(PNR_UNITS)) || status=1; \
+	$(PYTHON) pnr/read_layout.py $(PNR_WORK) $(PNR_UNITS) || status=1; exit $$status
 
-$(PNR_NETLIST): $(RTL_FILES) syn/slh.sdc syn/settings.mk tools/synth.tcl
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@if [ -z "$(LAYOUT_EXE)" ]; then echo "ERROR: the router is not installed"; exit 1; fi
+	@$(call check_list,$(word 2,$(UNIT_$*)))
+	@mkdir -p $(PNR_WORK)/$*/synth
+	@echo "pnr $*: logs in $(PNR_WORK)/$*"
+	@start=$$SECONDS; export NUM_CORES=$(PNR_CORES); \
+	if [ ! -s $(call unit_netlist,$*) ] || [ -n "$$(find $(RTL_FILES) syn/slh.sdc syn/settings.mk tools/synth.tcl pnr/units.mk -newer $(call unit_netlist,$*))" ]; then \
+	  $(call synth_run,$(call unit_module,$*),$(word 2,$(UNIT_$*)),$(PNR_WORK)/$*/synth,$(wordlist 3,99,$(UNIT_$*))) \
+	    > $(PNR_WORK)/$*/synth/synth.log 2>&1 \
+	    || { rm -f $(call unit_netlist,$*); tail -n 20 $(PNR_WORK)/$*/synth/synth.log; echo "ERROR: pnr $* synthesis failed"; exit 1; }; \
+	fi; \
+	for stage in $(PNR_STAGES); do \
+	  { if [ $$stage = synth ]; then \
+	      cmp -s $(call unit_netlist,$*) $(call unit_results,$*)/1_2_yosys.v \
+	        && [ -z "$$(find pnr/config.mk pnr/units.mk syn/settings.mk -newer $(call unit_results,$*)/1_2_yosys.v)" ] \
+	        || $(call layout_stage,$*,synth); \
+	    else $(call layout_stage,$*,$$stage); fi; } > $(PNR_WORK)/$*/stage-$$stage.log 2>&1 \
+	    || { tail -n 30 $(PNR_WORK)/$*/stage-$$stage.log; echo "ERROR: pnr $* failed at $$stage"; exit 1; }; \
+	done; \
+	echo "pnr $*: done in $$((SECONDS - start)) s"
+
+# Netlist of hn at the layout sizes, for the netlist checks below
+LAYOUT_NETLIST = $(abspath $(BUILD_DIR))/layout-netlist/$(TOP_hn).v
+
+$(LAYOUT_NETLIST): $(RTL_FILES) syn/slh.sdc syn/settings.mk tools/synth.tcl
 	@mkdir -p $(dir $@)
-	@echo "synth hn for the layout: log in $(dir $@)synth.log"
+	@echo "synth hn at the layout sizes: log in $(dir $@)synth.log"
 	@rm -rf $(dir $@)stages
 	@SYNTH_STAGES_DIR=$(dir $@)stages $(call synth_run,$(TOP_hn),rtl/hn.f,$(dir $@),$(SYNTH_PARAMS_layout)) \
 	  > $(dir $@)synth.log 2>&1 || { tail -n 20 $(dir $@)synth.log; rm -f $@; exit 1; }
-
-$(addprefix pnr-,$(PNR_STAGES)): pnr-%: $(PNR_NETLIST)
-	@if [ -z "$(LAYOUT_EXE)" ]; then echo "ERROR: the router is not installed"; exit 1; fi
-	@echo "pnr $*: log in $(PNR_WORK)/stage-$*.log"
-	@start=$$SECONDS; \
-	{ cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || $(call layout_stage,synth); } > $(PNR_WORK)/stage-$*.log 2>&1 \
-	  || { tail -n 30 $(PNR_WORK)/stage-$*.log; echo "ERROR: pnr $* failed to take the netlist"; exit 1; }; \
-	$(call layout_stage,$*) >> $(PNR_WORK)/stage-$*.log 2>&1 \
-	  || { tail -n 30 $(PNR_WORK)/stage-$*.log; echo "ERROR: pnr $* failed"; exit 1; }; \
-	echo "pnr $*: done in $$((SECONDS - start)) s"
 
 # Netlist checks of hn at the layout sizes. eq-synth proves the layout's
 # synthesized netlist equal to the RTL, with the synthesis stages as hints.
@@ -294,8 +317,8 @@ EQ_CLOCKS  := clk_i
 EQ_NETLIST ?=
 EQ_HINTS   ?= -
 
-eq-synth: $(PNR_NETLIST)
-	@$(MAKE) --no-print-directory eq EQ_NETLIST=$(PNR_NETLIST) EQ_HINTS=$(dir $(PNR_NETLIST))stages
+eq-synth: $(LAYOUT_NETLIST)
+	@$(MAKE) --no-print-directory eq EQ_NETLIST=$(LAYOUT_NETLIST) EQ_HINTS=$(dir $(LAYOUT_NETLIST))stages
 
 eq:
 	@if [ -z "$(EQ_NETLIST)" ]; then echo "ERROR: EQ_NETLIST names no netlist"; exit 1; fi
@@ -317,12 +340,12 @@ CELL_MODELS  := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_ud
                 $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v
 NETSIM_FILES  = $(abspath $(NETSIM_DIR))/hn_netlist.f
 
-netsim: $(PNR_NETLIST) elab-check-models
+netsim: $(LAYOUT_NETLIST) elab-check-models
 	@for file in $(CELL_MODELS); do [ -f $$file ] || { echo "ERROR: no cell model $$file"; exit 1; }; done
 	@mkdir -p $(NETSIM_DIR)
 	@{ echo "+incdir+$(abspath rtl/include)"; \
 	   grep -E '_pkg\.sv$$' rtl/hn.f | sed 's@^@$(CURDIR)/@'; \
-	   echo $(PNR_NETLIST); \
+	   echo $(LAYOUT_NETLIST); \
 	   for file in $(CELL_MODELS) $(SRAM_MODELS); do echo $$file; done; } > $(NETSIM_FILES)
 	$(PYTHON) dv/run_test.py --list $(NETSIM_LIST) --build-dir $(NETSIM_DIR) \
 	  --jobs $(NETSIM_JOBS) $(if $(TESTS),--tests $(TESTS)) \

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize a layout run of make pnr and fail unless it signs off."""
+"""Summarize the unit layouts of make pnr and fail unless every unit signs off."""
 
 import argparse
 import re
@@ -10,7 +10,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "syn"))
 from read_reports import CORNERS, ReportError, need, read_group_slack, split_sections  # noqa: E402
 
 PLATFORM = "ihp-sg13g2"
-DESIGN = "hn"
 
 STEP_LOG = re.compile(r"^(\d)_(\d+_)?\w+\.log$")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB")
@@ -74,15 +73,13 @@ def count_drc(path):
     return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type:"))
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("work", type=Path, help="the run folder (PNR_DIR)")
-    args = parser.parse_args()
+def check_unit(work, unit):
+    """Print one unit's steps and figures, and return its failures."""
+    log_dir = work / unit / "logs" / PLATFORM / unit / "base"
+    reports = work / unit / "reports" / PLATFORM / unit / "base"
+    results = work / unit / "results" / PLATFORM / unit / "base"
 
-    log_dir = args.work / "logs" / PLATFORM / DESIGN / "base"
-    reports = args.work / "reports" / PLATFORM / DESIGN / "base"
-    results = args.work / "results" / PLATFORM / DESIGN / "base"
-
+    print(f"== {unit}")
     print("step                          time (s)   peak memory (MB)")
     for name, elapsed, peak in read_steps(log_dir):
         if elapsed is None:
@@ -90,14 +87,13 @@ def main():
         else:
             print(f"{name:28s}  {elapsed:8.0f}   {peak:8.0f}")
 
-    failures = []
     try:
         figures = read_signoff(reports / "6_signoff.rpt")
         figures["drc"] = count_drc(reports / "5_route_drc.rpt")
     except ReportError as error:
-        print(f"ERROR: {error}")
-        return 1
+        return [str(error)]
 
+    failures = []
     gds = results / "6_final.gds"
     if not gds.is_file() or gds.stat().st_size == 0:
         failures.append(f"no merged GDS at {gds}")
@@ -119,9 +115,27 @@ def main():
         for kind in ("setup", "hold"):
             if figures[f"{kind} {corner}"] < 0:
                 failures.append(f"negative {kind} slack at the {corner} corner")
-    for failure in failures:
-        print(f"FAIL: {failure}")
-    return 1 if failures else 0
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", type=Path, help="the run folder (PNR_DIR)")
+    parser.add_argument("units", nargs="+", help="the units to check")
+    args = parser.parse_args()
+
+    failed = []
+    for unit in args.units:
+        failures = check_unit(args.work, unit)
+        for failure in failures:
+            print(f"FAIL: {unit}: {failure}")
+        if failures:
+            failed.append(unit)
+        print()
+    print(f"{len(args.units) - len(failed)} of {len(args.units)} units sign off")
+    if failed:
+        print("failed: " + " ".join(failed))
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
